@@ -5,10 +5,10 @@ interface thy_count_if;
 
   logic               accepted;
   logic               drop_full;
-  logic               drop_load;
+  logic [        1:0] drop_load;
   logic               drop_disabled;
   logic               err_length;
-  logic               err_trunc;
+  logic [        1:0] err_trunc;
   logic               err_order;
   logic [LEVEL_W-1:0] level;
 
