@@ -10,10 +10,13 @@ interface thy_result_if;
   logic [    DIST_W-1:0]             quality;
   logic [     IDX_W-1:0]             nearest;
   logic                              recentered;
+  // The k code and the entry tap feed only the testbench's neighbor monitor
+  // verilator lint_off UNUSEDSIGNAL
   logic [   KCODE_W-1:0]             kcode;
   logic [     K_MAX-1:0]             entry_valid;
   logic [     K_MAX-1:0][DIST_W-1:0] entry_dist;
   logic [     K_MAX-1:0][ IDX_W-1:0] entry_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport src(
       output valid, pos_x, pos_y, doi, quality, nearest, recentered, kcode,
