@@ -1,0 +1,308 @@
+// Control, status and output unit
+
+module thy_ctrl
+  import thy_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    // verilator lint_off UNUSEDSIGNAL // bits 1:0 are ignored
+    input  logic               [APB_ADDR_W-1:0] paddr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic               [          31:0] pwdata,
+    input  logic               [           3:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL // protection is ignored
+    input  logic               [           2:0] pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic               [          31:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
+    output logic                                m_axis_tvalid,
+    input  logic                                m_axis_tready,
+    output logic               [    AXIS_W-1:0] m_axis_tdata,
+    output logic                                m_axis_tlast,
+           thy_cfg_if.src                       cfg,
+           thy_count_if.dst                     count,
+           thy_verdict_if.dst                   verdict,
+           thy_launch_if.dst                    launch,
+           thy_decision_if.dst                  decision,
+           thy_result_if.dst                    result,
+           thy_time_if.dst                      time_in,
+           thy_load_if.ctrl                     load
+);
+
+  localparam int unsigned EVENT_COUNTERS = COUNTERS - 1;
+  localparam int unsigned CREDIT_COUNT_W = $clog2(CREDITS + 1);
+  localparam int unsigned WORD_W = APB_ADDR_W - 2;
+  localparam logic [ENERGY_FIELD_W-1:0] E_HIGH_RESET = '1;
+  localparam logic [KCODE_W-1:0] KCODE_CAP = KCODE_W'(KLOG_MAX);
+
+  // Counter order, which is also the register order
+  localparam int unsigned CNT_ACCEPTED = 0;
+  localparam int unsigned CNT_OUTPUT = 1;
+  localparam int unsigned CNT_DROP_FULL = 2;
+  localparam int unsigned CNT_DROP_LOAD = 3;
+  localparam int unsigned CNT_DROP_DISABLED = 4;
+  localparam int unsigned CNT_ENERGY_REJECT = 5;
+  localparam int unsigned CNT_ERR_LENGTH = 6;
+  localparam int unsigned CNT_ERR_TRUNC = 7;
+  localparam int unsigned CNT_ERR_ORDER = 8;
+  localparam int unsigned CNT_RECENTERED = 9;
+
+  // Merge a write into a register byte by byte
+  function automatic logic [31:0] merge_bytes(
+      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
+    logic [31:0] merged;
+    for (int lane = 0; lane < 4; lane++) begin
+      merged[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return merged;
+  endfunction
+
+  // Match a register offset
+  function automatic logic is_register(input logic [WORD_W-1:0] word,
+                                       input logic [APB_ADDR_W-1:0] offset);
+    return {word, 2'b00} == offset;
+  endfunction
+
+  // Ready one cycle after reset ends
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready = ready_q && rst_n;
+
+  // Decode the access
+  logic access;
+  logic write_access;
+  logic [WORD_W-1:0] word;
+  logic counter_window;
+  logic mapped;
+
+  assign access = psel && penable && pready;
+  assign write_access = access && pwrite;
+  assign word = paddr[APB_ADDR_W-1:2];
+  assign counter_window = (word >= REG_CNT_ACCEPTED[APB_ADDR_W-1:2]) &&
+                          (word <= REG_SNAP_IN_FLIGHT[APB_ADDR_W-1:2]);
+  assign mapped = is_register(
+      word, REG_ID
+  ) || is_register(
+      word, REG_PARAM
+  ) || is_register(
+      word, REG_CTRL
+  ) || is_register(
+      word, REG_STATUS
+  ) || is_register(
+      word, REG_CFG_K
+  ) || is_register(
+      word, REG_CFG_E_LOW
+  ) || is_register(
+      word, REG_CFG_E_HIGH
+  ) || is_register(
+      word, REG_ACTIVE
+  ) || counter_window;
+
+  // Writes to the control register
+  logic ctrl_write;
+  logic apply_write;
+  logic snapshot_write;
+
+  assign ctrl_write = write_access && is_register(word, REG_CTRL) && pstrb[0];
+  assign apply_write = ctrl_write && pwdata[CTRL_APPLY];
+  assign snapshot_write = ctrl_write && pwdata[CTRL_SNAPSHOT];
+
+  // Shadow configuration and load request
+  logic enable_shadow;
+  logic load_request;
+  logic [KCODE_W-1:0] kcode_shadow;
+  logic [ENERGY_FIELD_W-1:0] e_low_shadow;
+  logic [ENERGY_FIELD_W-1:0] e_high_shadow;
+  logic [ENERGY_FIELD_W-1:0] e_low_merged;
+  logic [ENERGY_FIELD_W-1:0] e_high_merged;
+
+  assign e_low_merged  = ENERGY_FIELD_W'(merge_bytes(32'(e_low_shadow), pwdata, pstrb));
+  assign e_high_merged = ENERGY_FIELD_W'(merge_bytes(32'(e_high_shadow), pwdata, pstrb));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_shadow <= 1'b0;
+      load_request  <= 1'b0;
+      kcode_shadow  <= '0;
+      e_low_shadow  <= '0;
+      e_high_shadow <= E_HIGH_RESET;
+    end else if (write_access) begin
+      if (ctrl_write) begin
+        enable_shadow <= pwdata[CTRL_ENABLE];
+        load_request  <= pwdata[CTRL_LOAD_REQ];
+      end
+      if (is_register(word, REG_CFG_K) && pstrb[0]) begin
+        kcode_shadow <= pwdata[KCODE_W-1] ? KCODE_CAP : pwdata[KCODE_W-1:0];
+      end
+      if (is_register(word, REG_CFG_E_LOW)) begin
+        e_low_shadow <= e_low_merged;
+      end
+      if (is_register(word, REG_CFG_E_HIGH)) begin
+        e_high_shadow <= e_high_merged;
+      end
+    end
+  end
+
+  // Copy the shadow one cycle after APPLY, so a shadow written by the same access is taken
+  logic apply_q;
+  logic enable_active;
+  logic [KCODE_W-1:0] kcode_active;
+  logic [ENERGY_FIELD_W-1:0] e_low_active;
+  logic [ENERGY_FIELD_W-1:0] e_high_active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_q <= 1'b0;
+    end else begin
+      apply_q <= apply_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_active <= 1'b0;
+      kcode_active  <= '0;
+      e_low_active  <= '0;
+      e_high_active <= E_HIGH_RESET;
+    end else if (apply_q) begin
+      enable_active <= enable_shadow;
+      kcode_active  <= kcode_shadow;
+      e_low_active  <= e_low_shadow;
+      e_high_active <= e_high_shadow;
+    end
+  end
+
+  // Load gate and drain
+  logic load_gate;
+  logic load_ready_q;
+  logic write_pending;
+  logic [CREDIT_COUNT_W-1:0] credits_used;
+
+  assign load_gate = load_request || load.port_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_ready_q <= 1'b0;
+    end else begin
+      load_ready_q <= load_gate && (count.level == '0) && !write_pending;
+    end
+  end
+
+  assign load.load_ready = load_ready_q;
+
+  assign cfg.enable      = enable_active;
+  assign cfg.kcode       = kcode_active;
+  assign cfg.e_low       = e_low_active;
+  assign cfg.e_high      = e_high_active;
+  assign cfg.load_gate   = load_gate;
+
+  // Credits, packer and output FIFO
+  logic record_taken;
+
+  thy_ctrl_out u_out (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .launch       (launch),
+      .result       (result),
+      .time_in      (time_in),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .credits_used (credits_used),
+      .record_taken (record_taken),
+      .write_pending(write_pending)
+  );
+
+  // Counters
+  logic [EVENT_COUNTERS-1:0][1:0] step;
+  logic [31:0] in_flight;
+  // verilator lint_off UNUSEDSIGNAL // read by the bound checker
+  logic [EVENT_COUNTERS-1:0][31:0] counter;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [COUNTERS-1:0][31:0] snapped;
+
+  // Two frames of one kind can end in the same cycle
+  always_comb begin
+    step                    = '0;
+    step[CNT_ACCEPTED]      = 2'(count.accepted);
+    step[CNT_OUTPUT]        = 2'(record_taken);
+    step[CNT_DROP_FULL]     = 2'(count.drop_full);
+    step[CNT_DROP_LOAD]     = count.drop_load;
+    step[CNT_DROP_DISABLED] = 2'(count.drop_disabled);
+    step[CNT_ENERGY_REJECT] = 2'(verdict.valid && !verdict.accept);
+    step[CNT_ERR_LENGTH]    = 2'(count.err_length);
+    step[CNT_ERR_TRUNC]     = count.err_trunc;
+    step[CNT_ERR_ORDER]     = 2'(count.err_order);
+    step[CNT_RECENTERED]    = 2'(decision.valid && decision.recenter);
+  end
+
+  assign in_flight = 32'(count.level) + 32'(credits_used);
+
+  thy_ctrl_count #(
+      .EVENT_COUNTERS(EVENT_COUNTERS)
+  ) u_count (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .step     (step),
+      .in_flight(in_flight),
+      .snapshot (snapshot_write),
+      .live     (counter),
+      .snapped  (snapped)
+  );
+
+  // Register read
+  logic [31:0] read_value;
+  logic [$clog2(COUNTERS)-1:0] counter_index;
+
+  assign counter_index = $clog2(COUNTERS)'(word - REG_CNT_ACCEPTED[APB_ADDR_W-1:2]);
+
+  always_comb begin
+    read_value = '0;
+    if (is_register(word, REG_ID)) begin
+      read_value = ID_VALUE;
+    end else if (is_register(word, REG_PARAM)) begin
+      read_value[3:0]   = 4'(CH_SIDE);
+      read_value[9:4]   = 6'(GRID);
+      read_value[13:10] = 4'(WIN);
+      read_value[16:14] = 3'(DOI_BINS);
+    end else if (is_register(word, REG_CTRL)) begin
+      read_value[CTRL_ENABLE]   = enable_shadow;
+      read_value[CTRL_LOAD_REQ] = load_request;
+    end else if (is_register(word, REG_STATUS)) begin
+      read_value[STATUS_LOAD_READY] = load_ready_q;
+      read_value[STATUS_IDLE] = (count.level == '0) && (credits_used == '0);
+      read_value[STATUS_ENABLED] = enable_active;
+      read_value[STATUS_LOAD_GATE] = load_gate;
+      read_value[STATUS_LEVEL_LSB+:LEVEL_W] = count.level;
+      read_value[STATUS_CREDITS_LSB+:CREDIT_COUNT_W] = credits_used;
+    end else if (is_register(word, REG_CFG_K)) begin
+      read_value[KCODE_W-1:0] = kcode_shadow;
+    end else if (is_register(word, REG_CFG_E_LOW)) begin
+      read_value[ENERGY_FIELD_W-1:0] = e_low_shadow;
+    end else if (is_register(word, REG_CFG_E_HIGH)) begin
+      read_value[ENERGY_FIELD_W-1:0] = e_high_shadow;
+    end else if (is_register(word, REG_ACTIVE)) begin
+      read_value[0] = enable_active;
+      read_value[4+:KCODE_W] = kcode_active;
+    end else if (counter_window) begin
+      read_value = snapped[counter_index];
+    end
+  end
+
+  assign prdata  = (access && !pwrite) ? read_value : '0;
+  assign pslverr = access && !mapped;
+
+endmodule
