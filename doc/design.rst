@@ -40,45 +40,48 @@ Interface contracts
 Cycle numbers are relative to the cycle named in the first column. "Valid in
 cycle n" means the signal is high in cycle n only, unless stated otherwise.
 
-================ ============================================================
-Interface        Contract
-================ ============================================================
-``thy_beat_if``  A beat taken on ``s_axis`` in cycle ``t`` appears calibrated
-                 in ``t + 3`` (``LAT_CAL``). Only beats of frames that hold a
-                 slot appear. ``first`` marks beat 0 and carries the frame's
-                 configuration; ``last`` marks the final beat of a complete
-                 frame only, so a faulty frame never shows ``last``.
-``thy_verdict_if`` For a ``last`` beat in cycle ``c`` the verdict is valid in
-                 ``c + 2`` (``t_last + 5``), with the slot and the energy sum.
-``thy_head_if``  ``valid`` stays high with stable data until ``take``. A take
-                 in cycle ``h`` pops the head, and the next head is valid no
-                 earlier than ``h + 2``. A verdict accepted in cycle ``v`` on
-                 an empty queue gives ``valid`` from ``v + 2``.
-``thy_query_if`` ``valid`` pulses in ``h + 9`` (``LAT_NORM``) and writes the
-                 staging register. ``load`` pulses in the cycle the
-                 first-of-event pattern reaches dist. Norm takes no new event
-                 before the cycle after ``load``.
-``thy_prep_if``  ``valid`` pulses in ``h + 9`` with the centroid cell.
-``thy_launch_if`` ``valid`` pulses in the launch cycle ``a``, the cycle of the
-                 first address. Coarse launches in ``a`` only if
-                 ``credit_avail`` was high in ``a - 1``. On an idle engine
-                 ``a = k + 3`` for a prep pulse in cycle ``k``.
-``thy_addr_if``  One address per cycle, ``PASS_LEN`` cycles from ``a`` with no
-                 gap, then the re-centered pass from ``x1 + 1``.
-``thy_pat_if``   The pattern for an address valid in ``n`` is valid in
-                 ``n + 4`` (``LAT_REF``) with the same tag.
-``thy_cand_if``  The distance for a pattern valid in ``n`` is valid in
-                 ``n + 1 + TREE`` (``LAT_DIST``) with the same tag. The
-                 first-of-event pattern is compared with the staged query.
-``thy_decision_if`` For a last-of-pass candidate in cycle ``n`` the decision
-                 is valid in ``n + 2`` (``LAT_DECIDE``). A re-centered pass
-                 always ends final.
-``thy_result_if`` For a final decision in cycle ``x`` the result is valid in
-                 ``x + 2`` (``LAT_RESULT``).
-``thy_time_if``  Valid in ``x + 2``, the same cycle as the result.
-``thy_table_if`` A request in cycle ``c`` has its read data in ``c + 2``
-                 (``TBL_READ_LAT``).
-================ ============================================================
+==================== ============================================================
+Interface            Contract
+==================== ============================================================
+``thy_beat_if``      A beat taken on ``s_axis`` in cycle ``t`` appears calibrated
+                     in ``t + 3`` (``LAT_CAL``). Only beats of frames that hold a
+                     slot appear. ``first`` marks beat 0 and carries the frame's
+                     configuration; ``last`` marks the final beat of a complete
+                     frame only, so a faulty frame never shows ``last``.
+``thy_verdict_if``   For a ``last`` beat in cycle ``c`` the verdict is valid in
+                     ``c + 2`` (``t_last + 5``), with the slot and the energy sum.
+``thy_head_if``      ``valid`` stays high with stable data until ``take``. A take
+                     in cycle ``h`` pops the head, and the next head is valid no
+                     earlier than ``h + 2``. A verdict accepted in cycle ``v`` on
+                     an empty queue gives ``valid`` from ``v + 2``.
+``thy_query_if``     ``valid`` pulses in ``h + 9`` (``LAT_NORM``) and writes the
+                     staging register. ``load`` pulses in the cycle the
+                     first-of-event pattern reaches dist. Norm takes no new event
+                     before the cycle after ``load``.
+``thy_prep_if``      ``valid`` pulses in ``h + 9`` with the centroid cell.
+``thy_launch_if``    ``valid`` pulses in the launch cycle ``a``, the cycle of the
+                     first address. Coarse launches in ``a`` only if
+                     ``credit_avail`` was high in ``a - 1``. On an idle engine
+                     ``a = k + 3`` for a prep pulse in cycle ``k``.
+``thy_addr_if``      One address per cycle, ``PASS_LEN`` cycles from ``a`` with no
+                     gap, then the re-centered pass from ``x1 + 1``.
+``thy_pat_if``       The pattern for an address valid in ``n`` is valid in
+                     ``n + 4`` (``LAT_REF``) with the same tag.
+``thy_cand_if``      The distance for a pattern valid in ``n`` is valid in
+                     ``n + 1 + TREE`` (``LAT_DIST``) with the same tag. The
+                     first-of-event pattern is compared with the staged query.
+``thy_decision_if``  For a last-of-pass candidate in cycle ``n`` the decision
+                     is valid in ``n + 2`` (``LAT_DECIDE``). A re-centered pass
+                     always ends final. The origin is the clamped window origin
+                     around the nearest point, and it is used only with
+                     ``recenter``.
+``thy_result_if``    For a final decision in cycle ``x`` the result is valid in
+                     ``x + 2`` (``LAT_RESULT``). ``kcode`` is the event's code as
+                     received, and ``entry_valid`` marks all 16 kept entries.
+``thy_time_if``      Valid in ``x + 2``, the same cycle as the result.
+``thy_table_if``     A request in cycle ``c`` has its read data in ``c + 2``
+                     (``TBL_READ_LAT``).
+==================== ============================================================
 
 Ctrl writes the record into the output FIFO in ``x + 2``, so it can leave on
 ``m_axis`` from ``x + 3``. The engine takes the next launch in ``x + 1``.

@@ -138,34 +138,34 @@ Registers are 32 bits wide. Writes to a read-only register are ignored
 without an error. An access to an address not in the table sets ``pslverr``
 and reads 0. Bits not listed read 0.
 
-=========== ==================== ====== ====================================
-Offset      Name                 Access Fields
-=========== ==================== ====== ====================================
-0x000       ``ID``               RO     0x54485931
-0x004       ``PARAM``            RO     3:0 ``CH_SIDE``, 9:4 ``GRID``,
-                                        13:10 ``WIN``, 16:14 ``DOI_BINS``
-0x008       ``CTRL``             RW     0 ``ENABLE`` (shadow), 1 ``APPLY``,
-                                        2 ``LOAD_REQ``, 3 ``SNAPSHOT``
-0x00C       ``STATUS``           RO     0 ``LOAD_READY``, 1 ``IDLE``,
-                                        2 ``ENABLED``, 3 ``LOAD_GATE``,
-                                        12:8 ``LEVEL``, 18:16 ``CREDITS``
-0x010       ``CFG_K``            RW     2:0 ``KCODE`` (shadow)
-0x014       ``CFG_E_LOW``        RW     19:0 energy window low (shadow)
-0x018       ``CFG_E_HIGH``       RW     19:0 energy window high (shadow)
-0x01C       ``ACTIVE``           RO     0 active ``ENABLE``, 6:4 active
-                                        ``KCODE``
-0x040       ``CNT_ACCEPTED``     RO     snapshot
-0x044       ``CNT_OUTPUT``       RO     snapshot
-0x048       ``CNT_DROP_FULL``    RO     snapshot
-0x04C       ``CNT_DROP_LOAD``    RO     snapshot
-0x050       ``CNT_DROP_DISABLED`` RO    snapshot
-0x054       ``CNT_ENERGY_REJECT`` RO    snapshot
-0x058       ``CNT_ERR_LENGTH``   RO     snapshot
-0x05C       ``CNT_ERR_TRUNC``    RO     snapshot
-0x060       ``CNT_ERR_ORDER``    RO     snapshot
-0x064       ``CNT_RECENTERED``   RO     snapshot
-0x068       ``SNAP_IN_FLIGHT``   RO     snapshot
-=========== ==================== ====== ====================================
+=========== ====================== ====== ====================================
+Offset      Name                   Access Fields
+=========== ====================== ====== ====================================
+0x000       ``ID``                 RO     0x54485931
+0x004       ``PARAM``              RO     3:0 ``CH_SIDE``, 9:4 ``GRID``,
+                                          13:10 ``WIN``, 16:14 ``DOI_BINS``
+0x008       ``CTRL``               RW     0 ``ENABLE`` (shadow), 1 ``APPLY``,
+                                          2 ``LOAD_REQ``, 3 ``SNAPSHOT``
+0x00C       ``STATUS``             RO     0 ``LOAD_READY``, 1 ``IDLE``,
+                                          2 ``ENABLED``, 3 ``LOAD_GATE``,
+                                          12:8 ``LEVEL``, 18:16 ``CREDITS``
+0x010       ``CFG_K``              RW     2:0 ``KCODE`` (shadow)
+0x014       ``CFG_E_LOW``          RW     19:0 energy window low (shadow)
+0x018       ``CFG_E_HIGH``         RW     19:0 energy window high (shadow)
+0x01C       ``ACTIVE``             RO     0 active ``ENABLE``, 6:4 active
+                                          ``KCODE``
+0x040       ``CNT_ACCEPTED``       RO     snapshot
+0x044       ``CNT_OUTPUT``         RO     snapshot
+0x048       ``CNT_DROP_FULL``      RO     snapshot
+0x04C       ``CNT_DROP_LOAD``      RO     snapshot
+0x050       ``CNT_DROP_DISABLED``  RO     snapshot
+0x054       ``CNT_ENERGY_REJECT``  RO     snapshot
+0x058       ``CNT_ERR_LENGTH``     RO     snapshot
+0x05C       ``CNT_ERR_TRUNC``      RO     snapshot
+0x060       ``CNT_ERR_ORDER``      RO     snapshot
+0x064       ``CNT_RECENTERED``     RO     snapshot
+0x068       ``SNAP_IN_FLIGHT``     RO     snapshot
+=========== ====================== ====== ====================================
 
 Reset values are 0, except ``CFG_E_HIGH`` which resets to 0xFFFFF.
 
@@ -176,8 +176,12 @@ by the same access. A ``KCODE`` write of 5, 6 or 7 stores 4, so k is
 ``2**KCODE``. Write strobes apply to the writable registers byte by byte.
 
 ``LEVEL`` is the number of queue slots in use and ``CREDITS`` the number of
-output credits in use. ``IDLE`` is 1 when both are 0. ``LOAD_GATE`` is
-``LOAD_REQ`` or a burst still in progress on the load port.
+output credits in use. ``IDLE`` is 1 when both are 0. ``ENABLED`` is the
+active ``ENABLE``. ``LOAD_GATE`` is ``LOAD_REQ`` or an accepted burst still in
+progress on the load port. A refused burst never sets the gate, so a stray
+access outside load mode costs no frames.
+
+A register read returns the value at the start of its access cycle.
 
 The counter registers read the values copied by the last ``SNAPSHOT``. A
 snapshot copies every counter and the in-flight count as they stood at the
@@ -198,7 +202,9 @@ Let ``w`` be the cycle of a write's access phase (``psel``, ``penable`` and
   cycle ``w + 1`` is aborted in that cycle.
 * ``LOAD_READY`` is 1 in cycle ``c + 1`` when in cycle ``c`` the load gate was
   set, no slot was in use and no launched event was still to be written to the
-  output FIFO. Records waiting in the output FIFO do not hold it off.
+  output FIFO. An event written in cycle ``c`` still counts in cycle ``c``, so
+  after a last record written in ``x + 2`` the bit rises in ``x + 4`` at the
+  earliest. Records waiting in the output FIFO do not hold it off.
 
 Loading tables
 --------------

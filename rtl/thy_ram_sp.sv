@@ -13,7 +13,6 @@ module thy_ram_sp #(
     output logic [        WIDTH-1:0] rdata
 );
 
-  localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned BITS = WIDTH * DEPTH;
   localparam bit USE_MACRO = BITS > 4096;
 
