@@ -140,6 +140,9 @@ def main():
     print(f"run: {len(outcome) - len(failed)} of {len(outcome)} passed", flush=True)
     if failed:
         print(f"run: FAIL {' '.join(failed)}", flush=True)
+        # A build failure is told apart, because a mutant that does not build is no kill
+        if any(case == "build" for _, case, passed in outcome if not passed):
+            return 3
         return 1
     print("run: PASS", flush=True)
     return 0

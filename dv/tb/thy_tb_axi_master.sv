@@ -1,0 +1,261 @@
+// AXI4 master model
+
+module thy_tb_axi_master
+  import thy_pkg::*;
+  import thy_tb_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  longint                  cycle,
+    output logic   [  AXI_ID_W-1:0] awid,
+    output logic   [AXI_ADDR_W-1:0] awaddr,
+    output logic   [           7:0] awlen,
+    output logic   [           2:0] awsize,
+    output logic   [           1:0] awburst,
+    output logic                    awvalid,
+    input  logic                    awready,
+    output logic   [AXI_DATA_W-1:0] wdata,
+    output logic   [           7:0] wstrb,
+    output logic                    wlast,
+    output logic                    wvalid,
+    input  logic                    wready,
+    input  logic   [  AXI_ID_W-1:0] bid,
+    input  logic   [           1:0] bresp,
+    input  logic                    bvalid,
+    output logic                    bready,
+    output logic   [  AXI_ID_W-1:0] arid,
+    output logic   [AXI_ADDR_W-1:0] araddr,
+    output logic   [           7:0] arlen,
+    output logic   [           2:0] arsize,
+    output logic   [           1:0] arburst,
+    output logic                    arvalid,
+    input  logic                    arready,
+    input  logic   [  AXI_ID_W-1:0] rid,
+    input  logic   [AXI_DATA_W-1:0] rdata,
+    input  logic   [           1:0] rresp,
+    input  logic                    rlast,
+    input  logic                    rvalid,
+    output logic                    rready
+);
+
+  logic [AXI_ID_W-1:0] awid_next;
+  logic [AXI_ADDR_W-1:0] awaddr_next;
+  logic [7:0] awlen_next;
+  logic [2:0] awsize_next;
+  logic [1:0] awburst_next;
+  logic awvalid_next;
+  logic [AXI_DATA_W-1:0] wdata_next;
+  logic [7:0] wstrb_next;
+  logic wlast_next;
+  logic wvalid_next;
+  logic bready_next;
+  logic [AXI_ID_W-1:0] arid_next;
+  logic [AXI_ADDR_W-1:0] araddr_next;
+  logic [7:0] arlen_next;
+  logic [2:0] arsize_next;
+  logic [1:0] arburst_next;
+  logic arvalid_next;
+  logic rready_next;
+
+  initial begin
+    awid = '0;
+    awid_next = '0;
+    awaddr = '0;
+    awaddr_next = '0;
+    awlen = '0;
+    awlen_next = '0;
+    awsize = '0;
+    awsize_next = '0;
+    awburst = '0;
+    awburst_next = '0;
+    awvalid = 1'b0;
+    awvalid_next = 1'b0;
+    wdata = '0;
+    wdata_next = '0;
+    wstrb = '0;
+    wstrb_next = '0;
+    wlast = 1'b0;
+    wlast_next = 1'b0;
+    wvalid = 1'b0;
+    wvalid_next = 1'b0;
+    bready = 1'b1;
+    bready_next = 1'b1;
+    arid = '0;
+    arid_next = '0;
+    araddr = '0;
+    araddr_next = '0;
+    arlen = '0;
+    arlen_next = '0;
+    arsize = '0;
+    arsize_next = '0;
+    arburst = '0;
+    arburst_next = '0;
+    arvalid = 1'b0;
+    arvalid_next = 1'b0;
+    rready = 1'b1;
+    rready_next = 1'b1;
+  end
+
+  // Drive the outputs at the falling edge
+  // The tasks set the next values with blocking assignments, because two
+  // nonblocking assignments from one task can be committed out of order.
+  always @(negedge clk) begin
+    awid = awid_next;
+    awaddr = awaddr_next;
+    awlen = awlen_next;
+    awsize = awsize_next;
+    awburst = awburst_next;
+    awvalid = awvalid_next;
+    wdata = wdata_next;
+    wstrb = wstrb_next;
+    wlast = wlast_next;
+    wvalid = wvalid_next;
+    bready = bready_next;
+    arid = arid_next;
+    araddr = araddr_next;
+    arlen = arlen_next;
+    arsize = arsize_next;
+    arburst = arburst_next;
+    arvalid = arvalid_next;
+    rready = rready_next;
+  end
+
+  // Drop every request and wait until reset is released
+  task automatic recover();
+    awvalid_next = 1'b0;
+    wvalid_next  = 1'b0;
+    arvalid_next = 1'b0;
+    do @(posedge clk); while (!rst_n);
+  endtask
+
+  // Write burst with W beats offered from the AW cycle
+  // A reset restarts the whole burst, because the slave forgets it.
+  task automatic write_burst(
+      input longint start, input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
+      input logic [7:0] len, input logic [1:0] burst, input logic [2:0] size,
+      input word_list_t data, input strobe_list_t strobes, output logic [AXI_ID_W-1:0] response_id,
+      output logic [1:0] response, output bit early_response, output longint done);
+    bit complete;
+
+    while (cycle + 1 < start) @(posedge clk);
+
+    complete = 1'b0;
+    early_response = 1'b0;
+    response_id = '0;
+    response = '0;
+    while (!complete) begin
+      bit address_taken;
+      int beat;
+      bit aborted;
+
+      awid_next    = id;
+      awaddr_next  = addr;
+      awlen_next   = len;
+      awsize_next  = size;
+      awburst_next = burst;
+      awvalid_next = 1'b1;
+      wdata_next   = data[0];
+      wstrb_next   = strobes[0];
+      wlast_next   = (len == 0);
+      wvalid_next  = 1'b1;
+      address_taken = 1'b0;
+      beat = 0;
+      aborted = 1'b0;
+
+      while (!complete && !aborted) begin
+        @(posedge clk);
+        if (!rst_n) begin
+          aborted = 1'b1;
+        end else begin
+          if (bvalid && bready) begin
+            response_id = bid;
+            response = bresp;
+            early_response = !address_taken || (beat <= int'(len));
+            complete = 1'b1;
+          end
+
+          if (awvalid && awready) begin
+            address_taken = 1'b1;
+            awvalid_next  = 1'b0;
+          end
+
+          if (wvalid && wready) begin
+            beat++;
+            if (beat <= int'(len)) begin
+              wdata_next = data[beat];
+              wstrb_next = strobes[beat];
+              wlast_next = (beat == int'(len));
+            end else begin
+              wvalid_next = 1'b0;
+              wlast_next  = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (aborted) recover();
+    end
+
+    awvalid_next = 1'b0;
+    wvalid_next = 1'b0;
+    wlast_next = 1'b0;
+    done = cycle;
+  endtask
+
+  // Read burst collecting len + 1 beats
+  task automatic read_burst(
+      input longint start, input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
+      input logic [7:0] len, input logic [1:0] burst, input logic [2:0] size,
+      output read_list_t beats, output bit early_response, output longint done);
+    bit complete;
+
+    while (cycle + 1 < start) @(posedge clk);
+
+    complete = 1'b0;
+    early_response = 1'b0;
+    while (!complete) begin
+      bit address_taken;
+      bit aborted;
+
+      beats   = {};
+      arid_next    = id;
+      araddr_next  = addr;
+      arlen_next   = len;
+      arsize_next  = size;
+      arburst_next = burst;
+      arvalid_next = 1'b1;
+      address_taken = 1'b0;
+      aborted = 1'b0;
+
+      while (!complete && !aborted) begin
+        @(posedge clk);
+        if (!rst_n) begin
+          aborted = 1'b1;
+        end else begin
+          if (rvalid && rready) begin
+            read_beat_t seen;
+
+            seen.id   = rid;
+            seen.data = rdata;
+            seen.resp = rresp;
+            seen.last = rlast;
+            beats.push_back(seen);
+            if (!address_taken) early_response = 1'b1;
+            complete = (beats.size() == int'(len) + 1);
+          end
+
+          if (arvalid && arready) begin
+            address_taken = 1'b1;
+            arvalid_next  = 1'b0;
+          end
+        end
+      end
+
+      if (aborted) recover();
+    end
+
+    arvalid_next = 1'b0;
+    done = cycle;
+  endtask
+
+endmodule
