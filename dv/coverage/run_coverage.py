@@ -1,0 +1,452 @@
+#!/usr/bin/env python3
+"""Measure line and branch coverage of the Thyone-PET RTL over the top-level tests."""
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+HERE = REPO / "dv" / "coverage"
+RUNNER = REPO / "dv" / "tb" / "run_tests.py"
+GENERATOR = REPO / "dv" / "model" / "gen_tests.py"
+COVER_FILE = HERE / "thy_cov_points.sv"
+DEFAULT_BUILD = Path("/work/build/coverage")
+THRESHOLD = 90.0
+
+DATA_ERROR = 2
+BUILD_ERROR = 3
+REBUILT = 4
+
+
+def log(text=""):
+    print(text, flush=True)
+
+
+def rtl_dir():
+    return Path(os.environ.get("THY_RTL_DIR", REPO / "rtl")).resolve()
+
+
+def snapshot_rtl(build):
+    """Copy the RTL into the build folder and point the runner at the copy."""
+    # Other work can change rtl/ while the tests run, so every build and every
+    # line number of the report refer to one frozen copy.
+    source = rtl_dir()
+    copy = build / "rtl"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(source, copy)
+    os.environ["THY_RTL_DIR"] = str(copy)
+    log(f"rtl: snapshot of {source} in {copy}")
+    return copy
+
+
+def rtl_sources(folder):
+    """Return the measured RTL files and the interface files left out."""
+    measured = []
+    interfaces = []
+    for path in sorted(folder.glob("*.sv")):
+        text = path.read_text()
+        logic = re.search(r"\b(always\w*|assign)\b", text)
+        if re.search(r"^\s*interface\b", text, re.M) and not logic:
+            interfaces.append(path)
+        else:
+            measured.append(path)
+    return measured, interfaces
+
+
+def verilator_flags():
+    # The runner hashes only its own sources, so the digest of the cover
+    # file goes on the command line to force a rebuild when it changes.
+    digest = hashlib.sha256(COVER_FILE.read_bytes()).hexdigest()[:16]
+    return f"--coverage-line --coverage-user -DTHY_COV_DIGEST={digest} {COVER_FILE}"
+
+
+def generate_tests(build):
+    folder = build / "tests"
+    log(f"generate: writing the test folders to {folder}")
+    if folder.exists():
+        shutil.rmtree(folder)
+    command = [sys.executable, str(GENERATOR), "all", "--out", str(folder),
+               "--cache", str(build / "cache")]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    (build / "generate.log").write_text(result.stdout)
+    if result.returncode != 0:
+        log(result.stdout[-3000:])
+        sys.exit(f"generate: FAILED, see {build / 'generate.log'}")
+    return folder
+
+
+def run_one(build, test, flags, first=False):
+    """Run one test through the runner in its own folder, so that its coverage.dat is kept apart."""
+    work = build / "runs" / test.name
+    work.mkdir(parents=True, exist_ok=True)
+    data = work / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    command = [sys.executable, str(RUNNER), "--build", str(build / "obj"), "--out",
+               str(build / "runs"), "--flags", flags, str(test)]
+    start = time.time()
+    result = subprocess.run(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    (work / "runner.log").write_text(result.stdout)
+    if ": verilating " in result.stdout and not first:
+        result.returncode = REBUILT
+    return test.name, result.returncode, data if data.exists() else None, time.time() - start
+
+
+def run_tests(build, tests, jobs):
+    flags = verilator_flags()
+    results = []
+
+    # Run the first test of every parameter set alone, so that it builds the
+    # binary before parallel runs look for it
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(RUNNER.parent))
+    import run_tests as runner
+
+    firsts = {}
+    for test in tests:
+        key = tuple(sorted(runner.read_params(test, {}).items()))
+        firsts.setdefault(key, test)
+    log(f"run: {len(tests)} tests, {len(firsts)} parameter sets, build in {build / 'obj'}")
+    for test in firsts.values():
+        outcome = run_one(build, test, flags, first=True)
+        if outcome[1] == BUILD_ERROR:
+            log((build / "runs" / test.name / "runner.log").read_text()[-3000:])
+            sys.exit("run: the coverage build FAILED")
+        results.append(outcome)
+        report_run(outcome, len(results), len(tests), build)
+
+    rest = [test for test in tests if test not in firsts.values()]
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, build, test, flags) for test in rest]
+        for future in futures:
+            outcome = future.result()
+            results.append(outcome)
+            report_run(outcome, len(results), len(tests), build)
+    return results
+
+
+def report_run(outcome, index, total, build):
+    name, code, data, seconds = outcome
+    verdict = "PASS" if code == 0 else f"FAIL, see {build / 'runs' / name / 'runner.log'}"
+    if code == REBUILT:
+        verdict = "FAIL, the runner rebuilt the testbench because a source changed during the run"
+    note = "" if data else ", no coverage.dat"
+    log(f"[{index}/{total}] {name}: {verdict}{note} ({seconds:.1f} s)")
+
+
+def merge(build, files):
+    merged = build / "merged.dat"
+    info = build / "coverage.info"
+    annotated = build / "annotated"
+    log(f"merge: {len(files)} data files into {merged}")
+    steps = [
+        ["verilator_coverage", "--write", str(merged), *map(str, files)],
+        ["verilator_coverage", "--write-info", str(info), str(merged)],
+        ["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
+    ]
+    if annotated.exists():
+        shutil.rmtree(annotated)
+    for command in steps:
+        result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        if result.returncode != 0:
+            log(result.stdout[-3000:])
+            log(f"merge: {command[1]} FAILED")
+            sys.exit(DATA_ERROR)
+    return merged, info
+
+
+def read_points(path):
+    """Parse a Verilator coverage data file into a list of key dictionaries with a count."""
+    points = []
+    try:
+        lines = path.read_text(errors="strict").splitlines()
+    except (OSError, UnicodeDecodeError) as error:
+        log(f"data: cannot read {path}: {error}")
+        sys.exit(DATA_ERROR)
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        log(f"data: {path} is not a Verilator coverage file")
+        sys.exit(DATA_ERROR)
+    for line in lines[1:]:
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            log(f"data: {path}: unreadable line {line[:80]!r}")
+            sys.exit(DATA_ERROR)
+        keys = {}
+        for field in match.group(1).split("\x01")[1:]:
+            key, _, value = field.partition("\x02")
+            keys[key] = value
+        keys["count"] = int(match.group(2))
+        points.append(keys)
+    return points
+
+
+def read_info(path):
+    """Return {file: ({line: count}, [(line, name, count)])} from an lcov info file."""
+    files = {}
+    current = None
+    for line in path.read_text().splitlines():
+        if line.startswith("SF:"):
+            current = files.setdefault(str(Path(line[3:]).resolve()), ({}, []))
+        elif line.startswith("DA:") and current is not None:
+            number, count = line[3:].split(",")[:2]
+            current[0][int(number)] = max(current[0].get(int(number), 0), int(count))
+        elif line.startswith("BRDA:") and current is not None:
+            number, _, name, count = line[5:].split(",")
+            current[1].append((int(number), name, 0 if count == "-" else int(count)))
+        elif line == "end_of_record":
+            current = None
+    if not files:
+        log(f"data: {path} holds no source files")
+        sys.exit(DATA_ERROR)
+    return files
+
+
+class Exclusion:
+    def __init__(self, where, path, selector, arm, reason):
+        self.where = where
+        self.path = path
+        self.selector = selector
+        self.arm = arm
+        self.reason = reason
+        self.matched = 0
+        self.hit = []
+
+    def covers(self, number, text):
+        if self.selector.startswith("/"):
+            return re.search(self.selector[1:-1], text) is not None
+        first, _, last = self.selector.partition("-")
+        return int(first) <= number <= int(last or first)
+
+
+def read_exclusions(path, folder):
+    exclusions = []
+    if not path.exists():
+        log(f"exclusions: {path} not found")
+        sys.exit(DATA_ERROR)
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        match = re.fullmatch(r"\s*(\S+)\s+(\d+(?:-\d+)?|/.*?/)(?:@(\w+))?\s+(.*\S)\s*", line)
+        if not match:
+            log(f"exclusions: {path.name}:{number}: needs a file, a line range or /pattern/ "
+                "and a reason")
+            sys.exit(DATA_ERROR)
+        source = (folder / Path(match.group(1)).name).resolve()
+        if not source.exists():
+            log(f"exclusions: {path.name}:{number}: no file {source}")
+            sys.exit(DATA_ERROR)
+        exclusions.append(Exclusion(f"{path.name}:{number}", source, match.group(2),
+                                    match.group(3), match.group(4)))
+    return exclusions
+
+
+def measure(info, sources, exclusions):
+    """Apply the exclusions and return per-file rows and the missed lines."""
+    rows = []
+    missed = {}
+    dropped_points = []
+    for source in sources:
+        lines, branches = info.get(str(source), ({}, []))
+        text = source.read_text().splitlines()
+        rules = [rule for rule in exclusions if rule.path == source]
+
+        # Drop excluded lines with their branches, or single branch arms
+        excluded = set()
+        excluded_arms = set()
+        for number in set(lines) | {b[0] for b in branches}:
+            content = text[number - 1] if number <= len(text) else ""
+            for rule in rules:
+                if not rule.covers(number, content):
+                    continue
+                dropped_points.append(f"{source.name}:{number}{'@' + rule.arm if rule.arm else ''}"
+                                      f"  ({rule.where})  {content.strip()}")
+                if rule.arm:
+                    arms = [b for b in branches if b[0] == number and b[1] == rule.arm]
+                    excluded_arms.update((number, rule.arm) for _ in arms)
+                    rule.matched += len(arms)
+                    rule.hit += [number for b in arms if b[2] > 0]
+                else:
+                    excluded.add(number)
+                    rule.matched += 1
+                    if lines.get(number, 0) > 0:
+                        rule.hit.append(number)
+        kept_lines = {n: c for n, c in lines.items() if n not in excluded}
+        kept_branches = [b for b in branches
+                         if b[0] not in excluded and (b[0], b[1]) not in excluded_arms]
+
+        line_hit = sum(1 for c in kept_lines.values() if c > 0)
+        branch_hit = sum(1 for b in kept_branches if b[2] > 0)
+        dropped = len(lines) - len(kept_lines) + len(branches) - len(kept_branches)
+        rows.append((source.name, line_hit, len(kept_lines), branch_hit, len(kept_branches),
+                     dropped))
+
+        # Keep the missed lines and branches for the report
+        gaps = sorted({n for n, c in kept_lines.items() if c == 0}
+                      | {b[0] for b in kept_branches if b[2] == 0})
+        if gaps:
+            missed[source.name] = [
+                (n, lines.get(n, 0), [b[1] for b in kept_branches if b[0] == n and b[2] == 0],
+                 text[n - 1].strip() if n <= len(text) else "") for n in gaps]
+    return rows, missed, dropped_points
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def format_table(rows):
+    out = [f"{'File':<24} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6} {'Excl.':>6}"]
+    for name, line_hit, line_total, branch_hit, branch_total, excluded in rows:
+        if line_total == 0 and branch_total == 0:
+            out.append(f"{name:<24} {'no logic':>13}")
+            continue
+        out.append(f"{name:<24} {f'{line_hit}/{line_total}':>13} "
+                   f"{percent(line_hit, line_total):>6.1f} "
+                   f"{f'{branch_hit}/{branch_total}':>13} "
+                   f"{percent(branch_hit, branch_total):>6.1f} {excluded:>6}")
+    return out
+
+
+def cover_points(merged, per_test):
+    """Return (label, count, tests that hit it) for every cover point of the cover file."""
+    found = {}
+    for point in read_points(merged):
+        if point.get("page", "").startswith("v_user/") and Path(point["f"]).name == COVER_FILE.name:
+            found[point["o"]] = [int(point["l"]), point["count"], []]
+    for name, points in per_test.items():
+        for point in points:
+            label = point.get("o")
+            if point.get("page", "").startswith("v_user/") and label in found and point["count"]:
+                found[label][2].append(name)
+    return sorted(((label, count, tests, line) for label, (line, count, tests) in found.items()),
+                  key=lambda item: item[3])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, default=DEFAULT_BUILD, help="build folder")
+    parser.add_argument("--tests", type=Path,
+                        help="folder of test folders (default: generate them in the build folder)")
+    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
+    parser.add_argument("--threshold", type=float, default=THRESHOLD,
+                        help="lowest passing line and branch coverage in percent")
+    parser.add_argument("--exclusions", type=Path, default=HERE / "exclusions.txt")
+    parser.add_argument("--report-only", action="store_true",
+                        help="reuse the coverage data of the last run")
+    args = parser.parse_args()
+
+    start = time.time()
+    build = args.build.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    if args.report_only:
+        folder = build / "rtl"
+        if not folder.is_dir():
+            log(f"data: no earlier run in {build}")
+            sys.exit(DATA_ERROR)
+    else:
+        folder = snapshot_rtl(build)
+    sources, interfaces = rtl_sources(folder)
+    exclusions = read_exclusions(args.exclusions, folder)
+    log(f"rtl: {len(sources)} files measured, "
+        f"{len(interfaces)} interface files without logic left out")
+
+    # Run every test with its own coverage file
+    failed = []
+    if args.report_only:
+        files = sorted((build / "runs").glob("*/coverage.dat"))
+    else:
+        tests_folder = (args.tests or generate_tests(build)).resolve()
+        tests = sorted(p.parent for p in tests_folder.glob("*/stim.txt"))
+        if not tests:
+            sys.exit(f"run: no test folders in {tests_folder}")
+        results = run_tests(build, tests, args.jobs)
+        failed = [name for name, code, _, _ in results if code != 0]
+        files = [data for _, _, data, _ in results if data]
+        if len(files) != len(results):
+            log("data: some tests left no coverage.dat")
+            sys.exit(DATA_ERROR)
+    if not files:
+        log(f"data: no coverage.dat under {build / 'runs'}")
+        sys.exit(DATA_ERROR)
+
+    # Merge and measure
+    merged, info_path = merge(build, files)
+    info = read_info(info_path)
+    for source in sources:
+        if str(source) not in info and re.search(r"\b(always\w*|assign)\b", source.read_text()):
+            log(f"data: no coverage points for {source.name}, which contains logic")
+            sys.exit(DATA_ERROR)
+    rows, missed, dropped_points = measure(info, sources, exclusions)
+    (build / "excluded.txt").write_text("\n".join(dropped_points) + "\n")
+    line_hit = sum(r[1] for r in rows)
+    line_total = sum(r[2] for r in rows)
+    branch_hit = sum(r[3] for r in rows)
+    branch_total = sum(r[4] for r in rows)
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+
+    # Report the table and the overall figures
+    report = ["Line and branch coverage", ""]
+    report += format_table(rows)
+    report += ["", f"overall lines    {line_hit}/{line_total} = {line_percent:.2f} %",
+               f"overall branches {branch_hit}/{branch_total} = {branch_percent:.2f} %", ""]
+
+    # Report the cover points and the tests that hit them
+    per_test = {path.parent.name: read_points(path) for path in files}
+    points = cover_points(merged, per_test)
+    report += ["Cover points", ""]
+    report.append(f"{'Point':<36} {'Count':>9} {'Result':<7} Tests")
+    for label, count, tests, _ in points:
+        result = "hit" if count else "MISSED"
+        report.append(f"{label:<36} {count:>9} {result:<7} {' '.join(tests)}")
+    hit_points = sum(1 for p in points if p[1])
+    report += ["", f"cover points hit: {hit_points} of {len(points)}", ""]
+
+    # Report the exclusions that matched nothing or hide executed lines
+    for rule in exclusions:
+        if not rule.matched:
+            report.append(f"exclusion {rule.where} matches no coverage point")
+        if rule.hit:
+            report.append(f"exclusion {rule.where} hides executed lines "
+                          f"{', '.join(map(str, sorted(set(rule.hit))))}")
+
+    # List every line still missed
+    gaps = [""]
+    for name, entries in missed.items():
+        gaps.append(f"{name}")
+        for number, count, arms, content in entries:
+            arms_text = f" [{' '.join(arms)} not taken]" if arms else ""
+            gaps.append(f"  {number:>4} {count:>9}{arms_text}  {content}")
+    (build / "missed.txt").write_text("\n".join(gaps[1:]) + "\n")
+
+    report.append(f"missed lines and branches listed in {build / 'missed.txt'}")
+    report.append(f"excluded lines and branches listed in {build / 'excluded.txt'}")
+    (build / "report.txt").write_text("\n".join(report) + "\n")
+    for line in report:
+        log(line)
+
+    # Judge the figures and the runs
+    log(f"\ntotal time {time.time() - start:.0f} s")
+    if failed:
+        log(f"FAIL: {len(failed)} tests failed: {' '.join(failed)}")
+        return 1
+    if line_percent < args.threshold or branch_percent < args.threshold:
+        log(f"FAIL: coverage under {args.threshold:g} % "
+            f"(lines {line_percent:.2f} %, branches {branch_percent:.2f} %)")
+        return 1
+    log(f"PASS: lines {line_percent:.2f} %, branches {branch_percent:.2f} %")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
