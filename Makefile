@@ -1,0 +1,91 @@
+# Thyone-PET build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 4
+
+BUILDS := default small large odd
+DEFS_default := THY_CH_SIDE=8 THY_GRID=32 THY_WIN=7 THY_DOI_BINS=4
+DEFS_small := THY_CH_SIDE=6 THY_GRID=16 THY_WIN=5 THY_DOI_BINS=1
+DEFS_large := THY_CH_SIDE=12 THY_GRID=48 THY_WIN=9 THY_DOI_BINS=4
+DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
+
+MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
+TARGETS := $(BUILD)/targets
+
+.PHONY: all lint test elab coverage formal mutants synth clean
+.PHONY: test-model test-unit test-top test-accuracy test-poisson
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# Lint every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: verilator $*"
+	@verilator --lint-only -Wall lint/verilator.vlt $(addprefix +define+,$(DEFS_$*)) -f rtl/thy.f $(MACROS) --top-module thy_top
+	@echo "lint: slang $*"
+	@slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$*)) -f rtl/thy.f $(MACROS) --top thy_top
+	@echo "lint: PASS $*"
+
+# Elaborate every shipped build in Yosys
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@syn/elab.sh "$(DEFS_$*)" $(BUILD)/elab/$*
+
+# Self-checking tests, the two target jobs run beside the regression
+test:
+	@$(MAKE) --no-print-directory -j4 test-model test-unit test-top test-accuracy test-poisson
+
+test-model:
+	@python3 dv/model/test_light.py
+	@python3 dv/model/test_model.py
+	@python3 dv/tests/check_regs_header.py
+
+test-unit:
+	@bash dv/unit/knn/run.sh --build-dir $(BUILD)/knn_unit
+
+test-top:
+	@python3 dv/tests/run_regression.py --out $(BUILD)/regression
+
+test-accuracy:
+	@python3 dv/model/gen_tests.py accuracy --out $(TARGETS)/accuracy --cache $(TARGETS)/cache_accuracy
+	@python3 dv/tb/run_tests.py --build $(TARGETS)/tb_accuracy $(TARGETS)/accuracy
+	@python3 dv/model/measure_accuracy.py $(TARGETS)/accuracy
+
+test-poisson:
+	@python3 dv/model/gen_tests.py poisson --out $(TARGETS)/poisson --cache $(TARGETS)/cache_poisson
+	@python3 dv/tb/run_tests.py --build $(TARGETS)/tb_poisson $(TARGETS)/poisson
+
+# Line and branch coverage with the test plan's cover points
+coverage:
+	@python3 dv/coverage/run_coverage.py --build $(BUILD)/coverage --jobs 2
+
+# SymbiYosys proofs at small sizes
+formal:
+	@FORMAL_BUILD=$(BUILD)/formal bash formal/run.sh
+
+# Planted faults against their tests
+mutants:
+	@python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
+
+# Synthesize the default build and time it at both corners, outside CI
+FLOW_HOME ?= /opt/orfs/flow
+SYNTH_WORK ?= $(abspath $(BUILD))/synth
+SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_top/base
+
+synth:
+	@echo "synth: yosys through the OpenROAD flow in $(SYNTH_WORK)"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=4 synth
+	@for corner in WC BC; do \
+	  STA_CORNER=$$corner STA_NETLIST=$(SYNTH_RESULTS)/1_2_yosys.v STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  STA_OUT=$(SYNTH_WORK)/sta FLOW_HOME=$(FLOW_HOME) sta -no_init -no_splash -threads 4 -exit syn/sta.tcl \
+	  > $(SYNTH_WORK)/sta_$$corner.log 2>&1 || { echo "synth: FAIL, see $(SYNTH_WORK)/sta_$$corner.log"; exit 1; }; \
+	  grep '^sta:' $(SYNTH_WORK)/sta_$$corner.log; \
+	done
+	@python3 syn/report.py $(SYNTH_WORK) WC
+
+clean:
+	rm -rf $(BUILD)
