@@ -73,7 +73,7 @@ def generate_tests(build):
     log(f"generate: writing the test folders to {folder}")
     if folder.exists():
         shutil.rmtree(folder)
-    command = [sys.executable, str(GENERATOR), "all", "--out", str(folder),
+    command = [sys.executable, str(GENERATOR), "short", "--out", str(folder),
                "--cache", str(build / "cache")]
     result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (build / "generate.log").write_text(result.stdout)

@@ -56,7 +56,7 @@ def cached_tables(params, mask, cache):
     patterns = library.build_library(geometry, np.random.default_rng(LIBRARY_SEED), mask)
     correction = library.build_correction(geometry, model.cell_function(params),
                                           np.random.default_rng(CORRECTION_SEED), mask=mask,
-                                          batched=True)
+                                          batched=True, library=patterns, win=params.win)
     os.makedirs(cache, exist_ok=True)
 
     # Write under a private name so that parallel runs never read half a file
