@@ -52,10 +52,14 @@ def build(test):
     moves = [(1, 0), (0, -1), (None, None)]
     for result, (dx, dy) in zip(results[:3], moves):
         if dx is None:
-            entry = 0x3F3F
+            entry = 0x3F3F if tuple(result.point) != (params.grid - 1, params.grid - 1) else 0
         else:
+            # Step the other way where the grid edge would swallow the move
             gx = min(max(result.point[0] + dx, 0), params.grid - 1)
             gy = min(max(result.point[1] + dy, 0), params.grid - 1)
+            if (gx, gy) == tuple(result.point):
+                gx = min(max(result.point[0] - dx, 0), params.grid - 1)
+                gy = min(max(result.point[1] - dy, 0), params.grid - 1)
             entry = (gy << 8) | gx
         index = result.cell[1] * 64 + result.cell[0]
 
