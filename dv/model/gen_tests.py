@@ -398,11 +398,15 @@ def case_names():
                   if name.endswith(".py") and not name.startswith("_"))
 
 
-def group_names(name):
-    """Return the cases of ``name``, where long cases are those that set LONG."""
+def group_names(name, params):
+    """Return the cases of ``name``, where long cases are those that set LONG.
+
+    A case that sets PARAMS joins a group only at that parameter set.
+    """
     if name not in ("all", "short", "long"):
         return [name]
-    names = case_names()
+    names = [case for case in case_names()
+             if getattr(load_case(case), "PARAMS", params.key) == params.key]
     if name == "all":
         return names
     return [case for case in names if getattr(load_case(case), "LONG", False) == (name == "long")]
@@ -445,7 +449,7 @@ def main():
                         help="step the model through every cycle (slow, for cross-checks)")
     args = parser.parse_args()
     params = model.Params.parse(args.params)
-    names = group_names(args.name)
+    names = group_names(args.name, params)
     for name in names:
         if len(names) == 1:
             out = args.out or os.path.join(REPO, "build", "tests", name)

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -12,54 +13,136 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 BUILD_ERROR = 3
-CASES = Path("build/mutants/cases")
+TIMEOUT = 124
+DEFAULT_PARAMS = "8,32,7,4"
+TEST_NAME = re.compile(r"^top:(\w+)(?:@(\d+,\d+,\d+,\d+))?(?:\*(\d+))?$")
 
 
-def test_command(test, rtl_dir, out):
-    """Map a table test name to its command."""
+def parse_test(test):
+    """Return (case, parameter set, seed count) of a top-level test name."""
+    match = TEST_NAME.match(test)
+    if not match:
+        raise SystemExit(f"mutants: unknown test {test}")
+    case, params, seeds = match.groups()
+    return case, params or DEFAULT_PARAMS, int(seeds) if seeds else 0
+
+
+def case_folder(test, cases):
+    case, params, _ = parse_test(test)
+    return cases / (case if params == DEFAULT_PARAMS else f"{case}.{params.replace(',', '_')}")
+
+
+def read_rows(path, columns):
+    """Return the rows of a tab-separated file after its header line."""
+    if not path.exists():
+        return []
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines()[1:], 2):
+        if not line.strip():
+            continue
+        fields = line.split("\t", columns - 1)
+        if len(fields) != columns:
+            raise SystemExit(f"{path}:{number}: expected {columns} tab-separated fields")
+        rows.append(fields)
+    return rows
+
+
+def run_logged(command, env, log):
+    """Run ``command`` into ``log`` and return its exit code, or TIMEOUT when a simulation timed out."""
+    result = subprocess.run(command, cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
+    log.write(result.stdout)
+    log.flush()
+
+    # Treat a wall-clock time-out as no kill, because it says nothing about the fault
+    if result.returncode != 0 and "timed out after" in result.stdout:
+        return TIMEOUT
+    return result.returncode
+
+
+def run_test(test, rtl_dir, out, cases, log):
+    """Run a table test against ``rtl_dir`` and return its exit code."""
+    env = dict(os.environ, THY_RTL_DIR=str(rtl_dir), THY_BUILD_TAG=out.parent.name + "_" + out.name)
     if test == "knn_unit":
-        return ["bash", str(ROOT / "dv/unit/knn/run.sh"), "--rtl", str(rtl_dir), "--build", "default",
-                "--scale", "1", "--build-dir", str(out / "knn")]
-    if test.startswith("top:"):
-        case = test[4:]
-        return [
-            sys.executable,
-            str(ROOT / "dv/tb/run_tests.py"),
-            "--build", str(out / "tb"),
-            "--out", str(out / "tests"),
-            str(CASES / case),
-        ]
-    raise SystemExit(f"mutants: unknown test {test}")
+        command = ["bash", str(ROOT / "dv/unit/knn/run.sh"), "--rtl", str(rtl_dir), "--build", "default",
+                   "--scale", "1", "--build-dir", str(out / "knn")]
+        return run_logged(command, env, log)
+
+    # Play a top-level case once, or over seeds 1 to N when the name ends in *N
+    _, _, seeds = parse_test(test)
+    command = [sys.executable, str(ROOT / "dv/tb/run_tests.py"), "--build", str(out / "tb"),
+               "--out", str(out / "tests"), str(case_folder(test, cases))]
+    code = 0
+    for seed in range(1, seeds + 1) if seeds else [None]:
+        extra = ["--seed", str(seed)] if seed else []
+        log.write(f"mutants: {test} seed {seed or 'from the name'}\n")
+        log.flush()
+        result = run_logged(command + extra, env, log)
+        if result in (BUILD_ERROR, TIMEOUT):
+            return result
+        code = code or result
+    return code
 
 
-def run_one(row, out_root):
-    """Apply one mutant to a copy of rtl/ and run its test."""
+def verdict(code):
+    return {0: "passed", BUILD_ERROR: "build-error", TIMEOUT: "timeout"}.get(code, "failed")
+
+
+def run_one(row, out_root, catchers, proofs):
+    """Apply one mutant to a copy of rtl/, run its test, then its catcher or proof."""
     ident, unit, kind, name, number, operator, old, new, test = row
     work = out_root / ident
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
+    cases = out_root / "cases"
 
     # Apply the one-line fault
     target = work / name
     lines = target.read_text().splitlines()
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "gone", 0.0
+        return ident, "gone", "", 0.0
     lines[index] = lines[index].replace(old, new)
     target.write_text("\n".join(lines) + "\n")
 
-    env = dict(os.environ, THY_RTL_DIR=str(work / "rtl"), THY_BUILD_TAG=ident)
     start = time.time()
     with open(work / "log.txt", "w") as log:
-        result = subprocess.run(test_command(test, work / "rtl", work), cwd=ROOT, env=env, stdout=log, stderr=subprocess.STDOUT)
-    elapsed = time.time() - start
-    if result.returncode == 0:
-        status = "survived"
-    elif result.returncode == BUILD_ERROR:
-        status = "build-error"
-    else:
-        status = "killed"
-    return ident, status, elapsed
+        drawn = verdict(run_test(test, work / "rtl", work, cases, log))
+        if drawn == "failed":
+            return ident, "killed", test, time.time() - start
+        if drawn != "passed":
+            return ident, drawn, test, time.time() - start
+
+        # Run the catcher on a survivor
+        if ident in catchers:
+            catcher = catchers[ident]
+            log.write(f"mutants: survived {test}, running catcher {catcher}\n")
+            log.flush()
+            caught = verdict(run_test(catcher, work / "rtl", work / "catch", cases, log))
+            status = {"failed": "caught", "passed": "survived"}.get(caught, caught)
+            return ident, status, catcher, time.time() - start
+
+        # Run the equivalence proof on a survivor
+        if ident in proofs:
+            log.write(f"mutants: survived {test}, running proof {proofs[ident].name}\n")
+            log.flush()
+            result = subprocess.run(["bash", str(ROOT / "dv/mutants/eqy/run_eqy.sh"), str(proofs[ident]),
+                                     str(work / "rtl"), str(work / "eqy")],
+                                    cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+            status = "proved" if result.returncode == 0 else "proof-failed"
+            return ident, status, proofs[ident].name, time.time() - start
+    return ident, "survived", test, time.time() - start
+
+
+def run_baseline(test, out_root):
+    """Run a catcher test on the product RTL, where it must pass."""
+    work = out_root / "baseline"
+    name = test[4:].replace("@", ".").replace(",", "_").replace("*", ".x") if test != "knn_unit" else test
+    work.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    with open(work / f"{name}.log", "w") as log:
+        code = run_test(test, ROOT / "rtl", work / name, out_root / "cases", log)
+    return test, verdict(code), time.time() - start
 
 
 def main():
@@ -69,42 +152,71 @@ def main():
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
     parser.add_argument("--only", nargs="*")
     args = parser.parse_args()
+    started = time.time()
 
-    rows = [line.split("\t") for line in Path(args.table).read_text().splitlines()[1:] if line.strip()]
-    waived = {}
-    waiver_file = Path(args.table).with_name("waivers.tsv")
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines()[1:]:
-            if line.strip():
-                ident, reason = line.split("\t", 1)
-                waived[ident] = reason
+    # Read the table, the waivers, the catchers and the proofs
+    table = Path(args.table)
+    rows = read_rows(table, 9)
+    waived = dict(read_rows(table.with_name("waivers.tsv"), 2))
+    catchers = {ident: test for ident, test, _ in read_rows(table.with_name("catchers.tsv"), 3)}
+    proofs = {path.stem: path.resolve() for path in sorted(table.with_name("eqy").glob("*.eqy"))}
+    known = {row[0] for row in rows}
+    for ident in sorted(set(waived) | set(catchers) | set(proofs)):
+        if ident not in known:
+            raise SystemExit(f"mutants: {ident} is resolved but not in {table}")
+    for ident in sorted((set(waived) & set(catchers)) | (set(waived) & set(proofs)) | (set(catchers) & set(proofs))):
+        raise SystemExit(f"mutants: {ident} is resolved more than once")
     if args.only:
         rows = [row for row in rows if row[0] in args.only]
     out_root = Path(args.out).resolve()
     out_root.mkdir(parents=True, exist_ok=True)
 
-    # Generate each top-level case once for every mutant that plays it
-    global CASES
-    CASES = out_root / "cases"
-    for case in sorted({row[8][4:] for row in rows if row[8].startswith("top:")}):
-        print(f"mutants: generating {case}", flush=True)
-        subprocess.run([sys.executable, str(ROOT / "dv/model/gen_tests.py"), case, "--out", str(CASES / case)],
-                       cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    print(f"mutants: {len(rows)} rows, {args.jobs} jobs", flush=True)
+    # Generate each top-level case once per parameter set
+    cases = out_root / "cases"
+    wanted = {row[8] for row in rows} | {catchers[row[0]] for row in rows if row[0] in catchers}
+    folders = {}
+    for test in sorted(test for test in wanted if test.startswith("top:")):
+        folder = case_folder(test, cases)
+        case, params, _ = parse_test(test)
+        folders[folder] = (case, params)
+    for folder, (case, params) in sorted(folders.items()):
+        print(f"mutants: generating {case} at {params}", flush=True)
+        subprocess.run([sys.executable, str(ROOT / "dv/model/gen_tests.py"), case, "--params", params,
+                        "--out", str(folder)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    baselines = sorted({catchers[row[0]] for row in rows if row[0] in catchers})
+    print(f"mutants: {len(rows)} rows, {len(baselines)} catcher baselines, {args.jobs} jobs", flush=True)
 
-    failed = []
+    # Run the catcher baselines and the rows in one pool
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for ident, status, elapsed in pool.map(lambda row: run_one(row, out_root), rows):
-            print(f"mutants: {ident} {status} ({elapsed:.0f} s)", flush=True)
-            if status == "killed":
-                continue
+        baseline_jobs = [pool.submit(run_baseline, test, out_root) for test in baselines]
+        row_jobs = [pool.submit(run_one, row, out_root, catchers, proofs) for row in rows]
+        clean = {}
+        for job in baseline_jobs:
+            test, result, elapsed = job.result()
+            clean[test] = result
+            print(f"mutants: baseline {test} {result} on the product RTL ({elapsed:.0f} s)", flush=True)
+        results = []
+        for job in row_jobs:
+            ident, status, how, elapsed = job.result()
+            if status == "caught" and clean[how] != "passed":
+                status = "catcher-broken"
             if status == "survived" and ident in waived:
-                print(f"mutants: {ident} waived: {waived[ident]}", flush=True)
-                continue
-            failed.append((ident, status))
+                status = "waived"
+                how = waived[ident]
+            print(f"mutants: {ident} {status} ({elapsed:.0f} s)", flush=True)
+            results.append((ident, status, how, elapsed))
 
+    # Summarize the table
+    resolved = {"killed", "caught", "proved", "waived"}
+    failed = [(ident, status) for ident, status, _, _ in results if status not in resolved]
     if len(waived) > 2:
         failed.append(("waivers", f"{len(waived)} waived, at most 2 allowed"))
+    print("\nmutants: id   status        by")
+    for ident, status, how, _ in results:
+        print(f"mutants: {ident}  {status:<13} {how}")
+    counts = {status: sum(1 for result in results if result[1] == status) for status in sorted(resolved)}
+    print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items() if count)
+          + f", in {time.time() - started:.0f} s")
     for ident, status in failed:
         print(f"mutants: FAIL {ident} {status}")
     print("mutants: PASS" if not failed else "mutants: FAIL")
