@@ -1,0 +1,122 @@
+# Thyone-PET
+
+Thyone-PET is a positioning and timing engine for a monolithic-crystal PET
+detector module. It takes scintillation events from an 8 x 8 SiPM readout on
+AXI4-Stream, calibrates and queues them, normalizes the light distribution,
+runs a windowed k-nearest-neighbor search against a 4,096-pattern library held
+in SRAM macros, and emits one single per event (3-D position, energy,
+corrected time) at a fixed latency. Control is on APB and the tables load
+through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
+
+```
+ s_axis ─> thy_ingest ─> thy_norm ─> thy_coarse ─addr─> thy_ref ─pattern─> thy_dist ─> thy_knn ─> thy_ctrl ─> m_axis
+           frame check   energy      correction          library SRAM      64 lanes     k nearest   packer
+           calibration   reciprocal  window, schedule    AXI4 load port    adder tree   re-center   FIFO, credits
+           16-slot queue u8 query ──────── query ─────────────────────────> │           mean        APB, counters
+               │         centroid        ^                                                │
+               │                         └──────────── pass decision ─────────────────────┘
+               └── stamps ─> thy_time (skew, four earliest, offset by nearest pattern) ───────────────> thy_ctrl
+ s_axi ─> thy_ref load port ─table bus─> ingest, coarse and time tables           apb ─> thy_ctrl
+```
+
+## Features
+
+- Frame checks (length, channel order, truncation) with resynchronization on
+  every channel-0 beat, per-channel pedestal, Q1.15 gain, mask and saturation
+  flags.
+- A 16-event queue that drops whole frames when full and counts every drop.
+  The energy window is applied while a frame arrives, so rejected events never
+  delay the next one.
+- Reciprocal by seed table and one Newton-Raphson step, u8 channels at 1/512
+  per LSB, Anger centroid through a 64 x 64 correction table.
+- Windowed search of `WIN x WIN x DOI_BINS` patterns at one pattern per cycle,
+  64-lane squared distance, streaming selector with k of 1, 2, 4, 8 or 16 set
+  at run time and ties to the lower pattern index, one re-centered pass when
+  the nearest neighbor lies on the window rim.
+- Fixed latency from the last beat of an event at the head of the queue to its
+  record (227 cycles single pass, plus `G + M` with re-centering, at the
+  default build).
+- Time from the four earliest skew-corrected stamps, wrap-safe, minus a
+  per-pattern offset.
+- Shadowed configuration taken at each frame's first beat, 32-bit counters
+  that close (accepted = output + dropped + energy-rejected + frame errors +
+  in flight) with an atomic snapshot, and a load mode that drains the engine
+  before the tables change.
+- Build parameters `CH_SIDE` 6 to 12, `GRID` 16 to 48, `WIN` 5, 7 or 9 and
+  `DOI_BINS` 1 to 4, set as Verilog macros (`THY_CH_SIDE` and so on).
+
+## Repository
+
+| Path | Contents |
+|---|---|
+| `rtl/` | RTL, `rtl/thy.f` file list, `rtl/chk/` bound checkers, `rtl/gen/` generator of the seed table |
+| `include/thy_regs.h` | register header for software |
+| `doc/` | specification, interface, microarchitecture, design review |
+| `dv/model/` | NumPy light model, bit-exact reference model, test generator |
+| `dv/tb/` | module-based SystemVerilog testbench and its runner |
+| `dv/unit/knn/` | unit testbench of the selector |
+| `dv/tests/cases/` | test cases with fixed seeds |
+| `dv/mutants/` | planted-fault table and its scripts |
+| `syn/` | OpenROAD flow configuration, SDC and the elaboration check |
+
+## Running
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with
+NumPy and a C compiler. The test command is:
+
+```
+make test
+```
+
+`make lint` runs Verilator `-Wall` and slang on every shipped build,
+`make elab` elaborates every build in Yosys and checks for latches,
+combinational loops and undriven or multiply driven nets, and `make mutants`
+runs the planted faults against their tests. CI runs `bash .ci/run`, which
+calls all four.
+
+The shipped builds are:
+
+| Build | CH_SIDE | GRID | WIN | DOI_BINS |
+|---|---|---|---|---|
+| default | 8 | 32 | 7 | 4 |
+| small | 6 | 16 | 5 | 1 |
+| large | 12 | 48 | 9 | 4 |
+| odd | 7 | 20 | 9 | 3 |
+
+## Measured results
+
+Every figure below was measured on the default build unless the row says
+otherwise, by the make target named in the row.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Latency, last beat to record, single pass | at most 240 cycles, equal for every event | 227 cycles on every record taken with the sink ready | `make test` |
+| Latency with a re-centered pass | at most 440 cycles | 227 + G + M cycles on every re-centered record, at the cycle the model predicts, with G = 10 and M at most 132, so at most 369 | `make test` |
+| Dropped events, 50,000 Poisson events at 1.2 million per second | under 0.1 %, counter exact | 0 of 50,000, every counter equal to the model | `make test` (`test-poisson`) |
+| Identical neighbor sets against a double-precision exhaustive kNN, k = 1, 2, 4, 8, 16 | at least 99 % | 96.0, 93.4, 90.8, 84.1, 72.9 % (missed) | `make test` (`test-accuracy`) |
+| RMS position difference, same blocks | under 0.1 mm | 0.41, 0.36, 0.39, 0.44, 0.29 mm (missed) | `make test` (`test-accuracy`) |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +533.6 ps, TNS 0 | `make synth` |
+| Cells after synthesis | | 288,821 standard cells and 36 macros (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`) | `make synth` |
+| Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 99.21 % branches, 47 of 47 cover points hit | `make coverage` |
+| Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
+| Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
+
+The accuracy figures use 20,000 light-model events in five blocks of 4,000.
+Against an exhaustive search that uses the block's own u8 query, the same
+blocks give 99.9, 99.8, 99.4, 98.3 and 90.2 % identical sets, which shows that
+most of the miss comes from the u8 query format and the rest from the search
+window.
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall. The u8 query at 1/512 per LSB alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
+| `make pnr` is not built | Layout of the reduced-size builds has not been run, so routing, DRC and the hold repair at the fast corner are unverified. The fast corner shows hold violations at the macro `ce_in` pins before clock-tree synthesis. |
+| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 parallel reciprocal lanes in norm, the 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met, and area has no stated target. |
+| Synthesis takes about 20 minutes | With `-noabc` the final mapping receives about 256,000 raw gates. `make synth` is therefore outside CI. |
+| The testbench's AXI4 master never stalls W, B or R, never sends a partial strobe to the library and never offers AW and AR in the same cycle | These paths of the load port were run only in its unit smoke test, which is not part of the repository. |
+| No top-level test reads an unmapped APB address | The `pslverr` path was run only in the control unit's smoke test, which is not part of the repository. |
+| The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
+| Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
+| Formal proof of the counter identity is split | The solver stalls on the 32-bit sum, so `make formal` proves each counter and the change of the in-flight count separately, and the identity itself is asserted in every simulation cycle. The coarse schedule proof is bounded at depth 44, which covers one first pass and the start of a re-centered pass. |
