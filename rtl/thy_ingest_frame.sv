@@ -216,7 +216,6 @@ module thy_ingest_frame
   assign trunc_events = 2'(old_cut) + 2'(new_trunc) + 2'(cont_trunc);
   assign load_events = 2'(abort) + 2'(new_load);
 
-
   assign cnt_accepted = new_frame || orphan;
   assign cnt_drop_full = new_full;
   assign cnt_drop_load = load_events;
