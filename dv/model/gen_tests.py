@@ -263,14 +263,21 @@ class Test:
         self.apb_done = max(self.apb_done, cycle + length - 1)
 
     def axi_write(self, cycle, address, words, identifier=0, burst=INCR, size=SIZE_8,
-                  length=None, response=AUTO):
+                  length=None, response=AUTO, strobes=None):
+        """Queue a write burst, with a strobe per word when ``strobes`` is given."""
         length = len(words) - 1 if length is None else length
-        return self.add(cycle, "AXIW", identifier, address, length, burst, size, response,
-                        [int(word) for word in words])
+        args = [identifier, address, length, burst, size, response, [int(word) for word in words]]
+        if strobes is not None:
+            args.append([int(strobe) for strobe in strobes])
+        return self.add(cycle, "AXIW", *args)
 
     def axi_read(self, cycle, address, length, identifier=0, burst=INCR, size=SIZE_8,
                  response=AUTO, data=AUTO):
         return self.add(cycle, "AXIR", identifier, address, length, burst, size, response, data)
+
+    def axi_stall(self, cycle, percent, seed):
+        """Stall W, B and R at random on bursts from ``cycle``, or stop with ``percent`` 0."""
+        self.add(cycle, "AXISTALL", percent, seed)
 
     def end(self, cycle):
         self.end_cycle = cycle
@@ -352,12 +359,16 @@ class Test:
                 lines.append(f"{c} APBR {args[0]:03x} {value}")
             elif command.kind == "POLL":
                 lines.append(f"{c} POLL {args[0]:03x} {args[1]:08x} {args[2]:08x}")
-            elif command.kind in ("SINK", "SINKRAND", "RESET"):
+            elif command.kind in ("SINK", "SINKRAND", "RESET", "AXISTALL"):
                 lines.append(" ".join([str(c), command.kind] + [str(arg) for arg in args]))
             elif command.kind in ("AXIW", "AXIR"):
-                identifier, address, length, burst, size, response, data = args
+                identifier, address, length, burst, size, response, data = args[:7]
                 words = [SKIP] * (length + 1) if data == SKIP else [f"{word:016x}" for word in data]
-                lines.append(f"{c} {command.kind} {identifier} {address:06x} {length} {burst} "
+                kind = command.kind
+                if len(args) > 7:
+                    kind = "AXIWS"
+                    words = [f"{word} {strobe:02x}" for word, strobe in zip(words, args[7])]
+                lines.append(f"{c} {kind} {identifier} {address:06x} {length} {burst} "
                              f"{size} {response} " + " ".join(words))
             elif command.kind == "END":
                 lines.append(f"{c} END")

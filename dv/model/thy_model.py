@@ -684,6 +684,7 @@ class Block:
         self.axi_known_busy = -1
         self.axi_busy_until = -1
         self.axi_may_gate = False
+        self.axi_pair_until = -1
         self.frames = []
         self.records = []
         self.results = []
@@ -904,6 +905,8 @@ class Block:
         self.add_effect(t + 1, lambda: self.shadow.update(shadow))
         if name != "CTRL":
             return
+        if t <= self.axi_pair_until and shadow["load_req"] != self.shadow["load_req"]:
+            raise StimulusError(f"LOAD_REQ changed in cycle {t} before a paired read was taken")
 
         # APPLY reaches first beats one cycle after the registers
         if data >> PKG["CTRL_APPLY"] & 1:
@@ -947,11 +950,38 @@ class Block:
     def axi_step(self, t, load_ready):
         if not self.axi_queue or self.axi_queue[0].cycle > t:
             return
-        command = self.axi_queue.popleft()
+        bursts = [self.axi_queue.popleft()]
         if t <= self.axi_busy_until:
             raise StimulusError(f"AXI burst in cycle {t} may meet the previous burst")
         if load_ready is None:
             raise StimulusError(f"AXI burst in cycle {t} while LOAD_READY is unknown")
+
+        # AW and AR offered together, the write burst is taken first
+        if self.axi_queue and self.axi_queue[0].cycle == bursts[0].cycle:
+            bursts.append(self.axi_queue.popleft())
+            bursts.sort(key=lambda command: command.kind != "AXIW")
+            if [command.kind for command in bursts] != ["AXIW", "AXIR"]:
+                raise StimulusError(f"AXI bursts in cycle {t} are not one write and one read")
+            if load_ready != bool(self.shadow["load_req"]):
+                raise StimulusError(f"LOAD_READY may change before the read of cycle {t}")
+
+        refused_all = True
+        known = t
+        until = t
+        for command in bursts:
+            refused = self.axi_burst(t, command, load_ready)
+            refused_all = refused_all and bool(refused)
+            length = command.args[2]
+            known += length + 1
+            until += AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
+
+        # Keep the window in which the burst may end
+        self.axi_known_busy = known - 1 + AXI_MIN_EXTRA
+        self.axi_busy_until = until
+        self.axi_may_gate = refused_all and not self.shadow["load_req"]
+        self.axi_pair_until = until if len(bursts) > 1 else -1
+
+    def axi_burst(self, t, command, load_ready):
         address, length, burst, size = command.args[1:5]
         refused = "load mode" if not load_ready else \
             self.tables.burst_refused(address, length, burst, size)
@@ -964,18 +994,17 @@ class Block:
         if command.kind == "AXIW":
             if len(command.args[6]) != length + 1:
                 raise StimulusError("AXIW needs len + 1 data words")
+            strobes = command.args[7] if len(command.args) > 7 else [0xFF] * (length + 1)
+            if len(strobes) != length + 1:
+                raise StimulusError("AXIW needs len + 1 strobes")
             if not refused:
-                for beat, data in enumerate(command.args[6]):
-                    self.tables.write_word(address + 8 * beat, data)
+                for beat, (data, strobe) in enumerate(zip(command.args[6], strobes)):
+                    self.tables.write_word(address + 8 * beat, data, strobe)
         elif command.args[6] == AUTO:
             command.args[6] = [0 if refused else self.tables.read_word(address + 8 * beat)
                                for beat in range(length + 1)]
         command.done = t
-
-        # Keep the window in which the burst may end
-        self.axi_known_busy = t + length + AXI_MIN_EXTRA
-        self.axi_busy_until = t + AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
-        self.axi_may_gate = bool(refused) and not self.shadow["load_req"]
+        return refused
 
     # Framing
     def fail(self, outcome, counter):

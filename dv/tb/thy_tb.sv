@@ -267,6 +267,7 @@ module thy_tb;
 
   logic [31:0] ctrl_written;
   int load_bursts;
+  bit stall_used;
 
   logic [31:0] snapshot_values[COUNTERS];
   logic [COUNTERS-1:0] snapshot_read;
@@ -683,28 +684,51 @@ module thy_tb;
                            input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
                            input logic [1:0] burst, input logic [2:0] size, input word_list_t data,
                            input strobe_list_t strobes, input logic [1:0] response,
-                           input string where);
+                           input string where, output longint taken);
     logic [AXI_ID_W-1:0] seen_id;
     logic [1:0] seen_response;
     bit early;
     longint done;
 
     u_axi.write_burst(start, id, addr, len, burst, size, data, strobes, seen_id, seen_response,
-                      early, done);
+                      early, taken, done);
     if (early) fail($sformatf("%s: B response before the burst was complete", where));
     if (seen_id != id) fail($sformatf("%s: bid %0h, expected %0h", where, seen_id, id));
     if (seen_response != response)
       fail($sformatf("%s: bresp %0d, expected %0d", where, seen_response, response));
   endtask
 
-  task automatic axi_command(input longint start, input thy_tb_command command);
+  // Set the load port stall rate from cycle start
+  task automatic axi_stall(input longint start, input thy_tb_command command);
+    longint percent;
+    longint seed;
+
+    if (command.args.size() != 2 || !parse_dec(
+            command.args[0], percent
+        ) || !parse_dec(
+            command.args[1], seed
+        ) || percent < 0 || percent > 100 || seed < 0) begin
+      fail({command.where, ": bad AXISTALL"});
+      return;
+    end
+    while (cycle + 1 < start) @(posedge clk);
+    u_axi.set_stall(int'(percent), seed[31:0]);
+    stall_used = stall_used || (percent != 0);
+    $display("thy_tb: load port stalls at %0d percent from cycle %0d", percent, command.cycle);
+  endtask
+
+  // Run one AXIW, AXIWS or AXIR and return the cycle its address was taken
+  task automatic axi_command(input longint start, input thy_tb_command command,
+                             output longint taken);
     longint field[6];
     logic [127:0] addr;
     int beats;
+    int words;
     bit early;
     longint done;
 
     // Read id, len, burst, size and resp as decimal and the address as hex
+    taken = -1;
     if (command.args.size() < 6 || !parse_hex(command.args[1], addr)) begin
       fail({command.where, ": bad ", command.op});
       return;
@@ -717,32 +741,41 @@ module thy_tb;
       end
     end
     beats = int'(field[2][7:0]) + 1;
-    if (command.args.size() != 6 + beats) begin
-      fail($sformatf("%s: %s needs %0d data words", command.where, command.op, beats));
+    words = (command.op == "AXIWS") ? 2 * beats : beats;
+    if (command.args.size() != 6 + words) begin
+      fail($sformatf("%s: %s needs %0d data fields", command.where, command.op, words));
       return;
     end
 
-    if (command.op == "AXIW") begin
+    if (command.op != "AXIR") begin
       word_list_t   data;
       strobe_list_t strobes;
+      int           step;
 
+      step = (command.op == "AXIWS") ? 2 : 1;
       for (int i = 0; i < beats; i++) begin
         logic [127:0] word;
+        logic [127:0] strobe;
 
-        if (!parse_hex(command.args[6+i], word)) begin
-          fail({command.where, ": bad AXIW data"});
+        strobe = 128'hFF;
+        if (!parse_hex(
+                command.args[6+step*i], word
+            ) || (step == 2 && (!parse_hex(
+                command.args[7+step*i], strobe
+            ) || strobe > 128'hFF))) begin
+          fail({command.where, ": bad ", command.op, " data"});
           return;
         end
         data.push_back(word[AXI_DATA_W-1:0]);
-        strobes.push_back(8'hFF);
+        strobes.push_back(strobe[7:0]);
       end
       axi_write(start, field[0][AXI_ID_W-1:0], field[1][AXI_ADDR_W-1:0], field[2][7:0],
-                field[3][1:0], field[4][2:0], data, strobes, field[5][1:0], command.where);
+                field[3][1:0], field[4][2:0], data, strobes, field[5][1:0], command.where, taken);
     end else begin
       read_list_t seen;
 
       u_axi.read_burst(start, field[0][AXI_ID_W-1:0], field[1][AXI_ADDR_W-1:0], field[2][7:0],
-                       field[3][1:0], field[4][2:0], seen, early, done);
+                       field[3][1:0], field[4][2:0], seen, early, taken, done);
       if (early) fail($sformatf("%s: R beat before the AR was taken", command.where));
       for (int i = 0; i < beats; i++) begin
         logic [127:0] word;
@@ -768,6 +801,15 @@ module thy_tb;
         end
       end
     end
+    if (u_axi.stall_percent != 0)
+      $display(
+          "thy_tb: %s from cycle %0d ended in cycle %0d",
+          command.op,
+          command.cycle,
+          stim_cycle(
+              cycle
+          )
+      );
   endtask
 
   // Load a table file in bursts that never cross 4 KB
@@ -780,6 +822,7 @@ module thy_tb;
     word_list_t data;
     strobe_list_t strobes;
     int words;
+    longint taken;
 
     path = {test_dir, "/", name};
     fd   = $fopen(path, "r");
@@ -819,7 +862,7 @@ module thy_tb;
       if (data.size() != 0 && (!more || addr[AXI_ADDR_W-1:0] != next || data.size() == 256
           || next[11:0] == 12'h000)) begin
         axi_write(0, AXI_ID_W'(load_bursts), first, 8'(data.size() - 1), 2'b01, 3'b011, data,
-                  strobes, 2'b00, $sformatf("%s burst at %06h", where, first));
+                  strobes, 2'b00, $sformatf("%s burst at %06h", where, first), taken);
         load_bursts++;
         data = {};
         strobes = {};
@@ -891,8 +934,71 @@ module thy_tb;
     foreach (apb_commands[i]) apb_command(base + apb_commands[i].cycle, apb_commands[i]);
   endtask
 
+  function automatic bit is_write(input thy_tb_command command);
+    return command.op == "AXIW" || command.op == "AXIWS";
+  endfunction
+
+  // A write and a read in the same cycle are offered together
   task automatic play_axi();
-    foreach (axi_commands[i]) axi_command(base + axi_commands[i].cycle, axi_commands[i]);
+    int i;
+
+    i = 0;
+    while (i < axi_commands.size()) begin
+      thy_tb_command command;
+      thy_tb_command other;
+      longint write_taken;
+      longint read_taken;
+
+      command = axi_commands[i];
+      other   = (i + 1 < axi_commands.size()) ? axi_commands[i+1] : null;
+      if (command.op == "AXISTALL") begin
+        axi_stall(base + command.cycle, command);
+        i++;
+        continue;
+      end
+      if (other == null || other.cycle != command.cycle || other.op == "AXISTALL") begin
+        axi_command(base + command.cycle, command, write_taken);
+        i++;
+        continue;
+      end
+
+      if (is_write(command) == is_write(other)) begin
+        fail({other.where, ": two bursts of one kind in the same cycle"});
+        i += 2;
+        continue;
+      end
+      if (!is_write(command)) begin
+        other   = command;
+        command = axi_commands[i+1];
+      end
+      fork
+        axi_command(base + command.cycle, command, write_taken);
+        axi_command(base + other.cycle, other, read_taken);
+      join
+      if (write_taken < 0 || read_taken < 0 || read_taken <= write_taken)
+        fail($sformatf(
+             "%s: AW taken in cycle %0d, AR in cycle %0d, the write must be taken first",
+             command.where,
+             stim_cycle(
+                 write_taken
+             ),
+             stim_cycle(
+                 read_taken
+             )
+             ));
+      else
+        $display(
+            "thy_tb: AW and AR offered in cycle %0d, taken in cycles %0d and %0d",
+            command.cycle,
+            stim_cycle(
+                write_taken
+            ),
+            stim_cycle(
+                read_taken
+            )
+        );
+      i += 2;
+    end
   endtask
 
   task automatic play_resets();
@@ -929,7 +1035,7 @@ module thy_tb;
       case (command.op)
         "BEAT": beat_commands.push_back(command);
         "APBW", "APBR", "POLL": apb_commands.push_back(command);
-        "AXIW", "AXIR": axi_commands.push_back(command);
+        "AXIW", "AXIWS", "AXIR", "AXISTALL": axi_commands.push_back(command);
         "RESET": begin
           if (command.args.size() != 1 || !parse_dec(command.args[0], number) || number < 1)
             fail({command.where, ": bad RESET"});
@@ -1087,6 +1193,7 @@ module thy_tb;
     formula_random = 0;
     ctrl_written = '0;
     load_bursts = 0;
+    stall_used = 1'b0;
     snapshot_read = '0;
     snapshots_checked = 0;
     rst_n = 1'b0;
@@ -1138,6 +1245,13 @@ module thy_tb;
     end_seen  = 1'b1;
     $display("thy_tb: END, %0d beats taken, %0d of %0d records seen", u_source.beats_taken,
              record_count, expect_data.size());
+    if (stall_used)
+      $display(
+          "thy_tb: load port stalls seen: %0d W gaps, %0d cycles of B and %0d of R held",
+          u_axi.w_gaps,
+          u_axi.b_waits,
+          u_axi.r_waits
+      );
 
     // Drain and let the last frames settle
     while (record_count < expect_data.size()) @(posedge clk);

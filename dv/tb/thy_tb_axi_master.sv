@@ -57,7 +57,20 @@ module thy_tb_axi_master
   logic arvalid_next;
   logic rready_next;
 
+  // Stall generator, a run of stall draws is cut off at STALL_MAX cycles
+  localparam int STALL_MAX = 3;
+  int stall_percent;
+  logic [31:0] stall_state;
+  int w_gaps;
+  int b_waits;
+  int r_waits;
+
   initial begin
+    stall_percent = 0;
+    stall_state = 32'd1;
+    w_gaps = 0;
+    b_waits = 0;
+    r_waits = 0;
     awid = '0;
     awid_next = '0;
     awaddr = '0;
@@ -120,21 +133,65 @@ module thy_tb_axi_master
     rready = rready_next;
   end
 
+  // Count the stalls the slave sees
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bvalid && !bready) b_waits++;
+      if (rvalid && !rready) r_waits++;
+    end
+  end
+
+  // Set the stall rate for bursts that start from now on
+  // A zero seed would lock xorshift32 at zero, so it is replaced by 1.
+  function automatic void set_stall(input int percent, input logic [31:0] seed);
+    stall_percent = percent;
+    stall_state   = (seed == 0) ? 32'd1 : seed;
+  endfunction
+
+  function automatic bit stall_draw();
+    if (stall_percent == 0) return 1'b0;
+    stall_state = xorshift32(stall_state);
+    return (stall_state % 100) < 32'(stall_percent);
+  endfunction
+
+  // Draw the idle cycles ahead of a W beat
+  function automatic int gap_draw();
+    int gap;
+
+    gap = 0;
+    while (gap < STALL_MAX && stall_draw()) gap++;
+    if (gap != 0) w_gaps++;
+    return gap;
+  endfunction
+
+  // Draw a ready level, never low for more than STALL_MAX cycles in a row
+  function automatic logic ready_draw(inout int low_run);
+    if (low_run < STALL_MAX && stall_draw()) begin
+      low_run++;
+      return 1'b0;
+    end
+    low_run = 0;
+    return 1'b1;
+  endfunction
+
   // Drop every request and wait until reset is released
   task automatic recover();
     awvalid_next = 1'b0;
     wvalid_next  = 1'b0;
     arvalid_next = 1'b0;
+    bready_next  = 1'b1;
+    rready_next  = 1'b1;
     do @(posedge clk); while (!rst_n);
   endtask
 
   // Write burst with W beats offered from the AW cycle
   // A reset restarts the whole burst, because the slave forgets it.
-  task automatic write_burst(
-      input longint start, input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
-      input logic [7:0] len, input logic [1:0] burst, input logic [2:0] size,
-      input word_list_t data, input strobe_list_t strobes, output logic [AXI_ID_W-1:0] response_id,
-      output logic [1:0] response, output bit early_response, output longint done);
+  task automatic write_burst(input longint start, input logic [AXI_ID_W-1:0] id,
+                             input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
+                             input logic [1:0] burst, input logic [2:0] size,
+                             input word_list_t data, input strobe_list_t strobes,
+                             output logic [AXI_ID_W-1:0] response_id, output logic [1:0] response,
+                             output bit early_response, output longint taken, output longint done);
     bit complete;
 
     while (cycle + 1 < start) @(posedge clk);
@@ -143,11 +200,16 @@ module thy_tb_axi_master
     early_response = 1'b0;
     response_id = '0;
     response = '0;
+    taken = -1;
     while (!complete) begin
       bit address_taken;
       int beat;
+      int gap;
+      int low_run;
       bit aborted;
 
+      gap = gap_draw();
+      low_run = 0;
       awid_next    = id;
       awaddr_next  = addr;
       awlen_next   = len;
@@ -157,7 +219,8 @@ module thy_tb_axi_master
       wdata_next   = data[0];
       wstrb_next   = strobes[0];
       wlast_next   = (len == 0);
-      wvalid_next  = 1'b1;
+      wvalid_next  = (gap == 0);
+      bready_next  = ready_draw(low_run);
       address_taken = 1'b0;
       beat = 0;
       aborted = 1'b0;
@@ -177,19 +240,27 @@ module thy_tb_axi_master
           if (awvalid && awready) begin
             address_taken = 1'b1;
             awvalid_next  = 1'b0;
+            taken         = cycle;
           end
 
           if (wvalid && wready) begin
             beat++;
             if (beat <= int'(len)) begin
+              gap = gap_draw();
               wdata_next = data[beat];
               wstrb_next = strobes[beat];
               wlast_next = (beat == int'(len));
+              wvalid_next = (gap == 0);
             end else begin
               wvalid_next = 1'b0;
               wlast_next  = 1'b0;
             end
+          end else if (!wvalid && gap != 0) begin
+            gap--;
+            wvalid_next = (gap == 0);
           end
+
+          bready_next = complete ? 1'b1 : ready_draw(low_run);
         end
       end
 
@@ -199,24 +270,29 @@ module thy_tb_axi_master
     awvalid_next = 1'b0;
     wvalid_next = 1'b0;
     wlast_next = 1'b0;
+    bready_next = 1'b1;
     done = cycle;
   endtask
 
   // Read burst collecting len + 1 beats
-  task automatic read_burst(
-      input longint start, input logic [AXI_ID_W-1:0] id, input logic [AXI_ADDR_W-1:0] addr,
-      input logic [7:0] len, input logic [1:0] burst, input logic [2:0] size,
-      output read_list_t beats, output bit early_response, output longint done);
+  task automatic read_burst(input longint start, input logic [AXI_ID_W-1:0] id,
+                            input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
+                            input logic [1:0] burst, input logic [2:0] size,
+                            output read_list_t beats, output bit early_response,
+                            output longint taken, output longint done);
     bit complete;
 
     while (cycle + 1 < start) @(posedge clk);
 
     complete = 1'b0;
     early_response = 1'b0;
+    taken = -1;
     while (!complete) begin
       bit address_taken;
+      int low_run;
       bit aborted;
 
+      low_run = 0;
       beats   = {};
       arid_next    = id;
       araddr_next  = addr;
@@ -224,6 +300,7 @@ module thy_tb_axi_master
       arsize_next  = size;
       arburst_next = burst;
       arvalid_next = 1'b1;
+      rready_next  = ready_draw(low_run);
       address_taken = 1'b0;
       aborted = 1'b0;
 
@@ -247,7 +324,10 @@ module thy_tb_axi_master
           if (arvalid && arready) begin
             address_taken = 1'b1;
             arvalid_next  = 1'b0;
+            taken         = cycle;
           end
+
+          rready_next = complete ? 1'b1 : ready_draw(low_run);
         end
       end
 
@@ -255,6 +335,7 @@ module thy_tb_axi_master
     end
 
     arvalid_next = 1'b0;
+    rready_next = 1'b1;
     done = cycle;
   endtask
 

@@ -115,7 +115,6 @@ window.
 | `make pnr` is not built | Layout of the reduced-size builds has not been run, so routing, DRC and the hold repair at the fast corner are unverified. The fast corner shows hold violations at the macro `ce_in` pins before clock-tree synthesis. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 parallel reciprocal lanes in norm, the 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met, and area has no stated target. |
 | Synthesis takes about 20 minutes | With `-noabc` the final mapping receives about 256,000 raw gates. `make synth` is therefore outside CI. |
-| The testbench's AXI4 master never stalls W, B or R, never sends a partial strobe to the library and never offers AW and AR in the same cycle | These paths of the load port were run only in its unit smoke test, which is not part of the repository. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
 | Formal proof of the counter identity is split | The solver stalls on the 32-bit sum, so `make formal` proves each counter and the change of the in-flight count separately, and the identity itself is asserted in every simulation cycle. The coarse schedule proof is bounded at depth 44, which covers one first pass and the start of a re-centered pass. |
