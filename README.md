@@ -68,11 +68,15 @@ NumPy and a C compiler. The test command is:
 make test
 ```
 
-`make lint` runs Verilator `-Wall` and slang on every shipped build,
-`make elab` elaborates every build in Yosys and checks for latches,
-combinational loops and undriven or multiply driven nets, and `make mutants`
-runs the planted faults against their tests. CI runs `bash .ci/run`, which
-calls all four.
+`make test` runs the model self-checks, the register header check, the
+selector unit testbench, the top-level regression over the four builds and the
+two target jobs (accuracy and drop rate). `make lint` runs Verilator `-Wall`
+and slang on every shipped build, and `make elab` elaborates every build in
+Yosys and checks for latches, combinational loops and undriven or multiply
+driven nets. `make coverage`, `make formal` and `make mutants` measure line and
+branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
+`bash .ci/run`, which calls all six and takes about 26 minutes on 8 cores.
+`make synth` runs outside CI.
 
 The shipped builds are:
 
