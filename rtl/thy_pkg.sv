@@ -94,7 +94,7 @@ package thy_pkg;
   localparam int unsigned NEAREST_FIELD_W = 14;
   localparam int unsigned PITCH_Q = 26214;
 
-  // Fixed schedule (cycles), see the specification's timing section
+  // Fixed schedule in cycles
   localparam int unsigned LAT_CAL = 3;
   localparam int unsigned LAT_VERDICT = 5;
   localparam int unsigned LAT_HEAD = 7;
