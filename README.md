@@ -101,7 +101,7 @@ otherwise, by the make target named in the row.
 | RMS position difference, same blocks | under 0.1 mm | 0.41, 0.36, 0.39, 0.44, 0.29 mm (missed) | `make test` (`test-accuracy`) |
 | Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +533.6 ps, TNS 0 | `make synth` |
 | Cells after synthesis | | 288,821 standard cells and 36 macros (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`) | `make synth` |
-| Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 99.21 % branches, 47 of 47 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 100.00 % branches, 47 of 47 cover points hit | `make coverage` |
 | Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
 | Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
 
