@@ -75,7 +75,7 @@ and slang on every shipped build, and `make elab` elaborates every build in
 Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage`, `make formal` and `make mutants` measure line and
 branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
-`bash .ci/run`, which calls all six and takes about 26 minutes on 8 cores.
+`bash .ci/run`, which calls all six and takes about 30 minutes on 8 cores.
 `make synth` runs outside CI.
 
 The shipped builds are:
