@@ -416,11 +416,12 @@ def group_names(name, params):
     """
     if name not in ("all", "short", "long"):
         return [name]
-    names = [case for case in case_names()
-             if getattr(load_case(case), "PARAMS", params.key) == params.key]
+    cases = {case: load_case(case) for case in case_names()}
+    names = [case for case, module in cases.items()
+             if getattr(module, "PARAMS", params.key) == params.key]
     if name == "all":
         return names
-    return [case for case in names if getattr(load_case(case), "LONG", False) == (name == "long")]
+    return [case for case in names if getattr(cases[case], "LONG", False) == (name == "long")]
 
 
 def generate(name, params, seed, out, cache, every_cycle=False):
