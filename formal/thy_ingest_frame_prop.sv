@@ -29,8 +29,6 @@ module thy_ingest_frame_prop
   logic [      SLOT_W-1:0] open_slot;
   logic [QUEUE_EVENTS-1:0] slot_busy;
   logic [     LEVEL_W-1:0] level;
-  logic [             1:0] trunc_events;
-  logic [             1:0] load_events;
   logic                    cnt_accepted;
   logic                    cnt_drop_full;
   logic [             1:0] cnt_drop_load;
@@ -42,9 +40,11 @@ module thy_ingest_frame_prop
   // Look inside for the open frame
   logic                    frame_open;
   logic [      SLOT_W-1:0] frame_slot;
+  logic [      BEAT_W-1:0] frame_beat;
 
   assign frame_open = (u_dut.state_q == FRAME_OPEN);
   assign frame_slot = u_dut.slot_q;
+  assign frame_beat = u_dut.beat_q;
 
   // Release only a completed frame, and each slot once
   assign reject_release = reject_request && slot_busy[reject_slot] &&
@@ -75,8 +75,6 @@ module thy_ingest_frame_prop
       .open_slot        (open_slot),
       .slot_busy        (slot_busy),
       .level            (level),
-      .trunc_events     (trunc_events),
-      .load_events      (load_events),
       .cnt_accepted     (cnt_accepted),
       .cnt_drop_full    (cnt_drop_full),
       .cnt_drop_load    (cnt_drop_load),
@@ -95,6 +93,25 @@ module thy_ingest_frame_prop
       busy_count = busy_count + LEVEL_W'(slot_busy[slot]);
     end
   end
+
+  // Expected truncation and load drops
+  logic       first_beat;
+  logic       later_beat;
+  logic       frame_cut;
+  logic       short_first;
+  logic       short_later;
+  logic [1:0] expected_trunc;
+  logic [1:0] expected_load;
+
+  assign first_beat = beat_take && beat_channel == '0;
+  assign later_beat = beat_take && beat_channel == CHNUM_W'(frame_beat * LANES) &&
+      beat_channel != '0 && frame_open && !load_gate;
+  assign frame_cut = first_beat && frame_open && !load_gate;
+  assign short_first = first_beat && beat_tlast && (BEATS > 1) && enable && !load_gate &&
+      (frame_open || !(&slot_busy));
+  assign short_later = later_beat && beat_tlast && frame_beat != BEAT_W'(BEATS - 1);
+  assign expected_trunc = 2'(frame_cut) + 2'(short_first) + 2'(short_later);
+  assign expected_load = 2'(frame_open && load_gate) + 2'(first_beat && enable && load_gate);
 
   // Accepted frames less outcomes
   logic [BALANCE_W-1:0] outcomes;
@@ -143,8 +160,8 @@ module thy_ingest_frame_prop
   always_comb begin
     if (reset_seen && rst_n) begin
       p_balance : assert (balance == BALANCE_W'(level));
-      p_trunc_count : assert (cnt_err_trunc == trunc_events && trunc_events != 2'd3);
-      p_load_count : assert (cnt_drop_load == load_events && load_events != 2'd3);
+      p_trunc_count : assert (cnt_err_trunc == expected_trunc);
+      p_load_count : assert (cnt_drop_load == expected_load);
     end
   end
 
@@ -170,12 +187,10 @@ module thy_ingest_frame_prop
   assert property (@(posedge clk) disable iff (!rst_n) balance == BALANCE_W'(level));
 
   a_trunc_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_err_trunc == trunc_events && trunc_events != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_err_trunc == expected_trunc);
 
   a_load_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cnt_drop_load == load_events && load_events != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_drop_load == expected_load);
 
   // Reach the interesting cases
   c_handoff :

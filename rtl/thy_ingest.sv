@@ -34,8 +34,6 @@ module thy_ingest
   logic open_handoff;
   logic [SLOT_W-1:0] open_slot;
   logic [QUEUE_EVENTS-1:0] slot_busy;
-  logic [1:0] trunc_events;
-  logic [1:0] load_events;
 
   logic reject_release;
   logic [SLOT_W-1:0] reject_slot;
@@ -90,8 +88,6 @@ module thy_ingest
       .open_slot        (open_slot),
       .slot_busy        (slot_busy),
       .level            (count.level),
-      .trunc_events     (trunc_events),
-      .load_events      (load_events),
       .cnt_accepted     (count.accepted),
       .cnt_drop_full    (count.drop_full),
       .cnt_drop_load    (count.drop_load),

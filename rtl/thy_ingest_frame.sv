@@ -24,8 +24,6 @@ module thy_ingest_frame
     output logic [      SLOT_W-1:0] open_slot,
     output logic [QUEUE_EVENTS-1:0] slot_busy,
     output logic [     LEVEL_W-1:0] level,
-    output logic [             1:0] trunc_events,
-    output logic [             1:0] load_events,
     output logic                    cnt_accepted,
     output logic                    cnt_drop_full,
     output logic [             1:0] cnt_drop_load,
@@ -213,15 +211,12 @@ module thy_ingest_frame
   assign slot_busy = busy_q;
 
   // Count frame outcomes
-  assign trunc_events = 2'(old_cut) + 2'(new_trunc) + 2'(cont_trunc);
-  assign load_events = 2'(abort) + 2'(new_load);
-
   assign cnt_accepted = new_frame || orphan;
   assign cnt_drop_full = new_full;
-  assign cnt_drop_load = load_events;
+  assign cnt_drop_load = 2'(abort) + 2'(new_load);
   assign cnt_drop_disabled = new_disabled;
   assign cnt_err_length = new_length || cont_length;
-  assign cnt_err_trunc = trunc_events;
+  assign cnt_err_trunc = 2'(old_cut) + 2'(new_trunc) + 2'(cont_trunc);
   assign cnt_err_order = orphan || cont_order;
 
 endmodule
