@@ -74,10 +74,14 @@ def light_params(params):
 class Frame:
     """Raw channels of one event before framing."""
 
-    def __init__(self, charges, stamps, hits):
+    def __init__(self, charges, stamps, hits, site=None, compton=None):
         self.charges = np.array(charges, dtype=np.int64)
         self.stamps = np.array(stamps, dtype=np.int64)
         self.hits = np.array(hits, dtype=bool)
+
+        # Keep the light model's truth. A copy drops it, because copies get altered.
+        self.site = site
+        self.compton = compton
 
     def copy(self):
         return Frame(self.charges, self.stamps, self.hits)
@@ -141,9 +145,10 @@ class Test:
 
     # Events
     def light_frames(self, count, **options):
-        """Return ``count`` frames from the light model."""
+        """Return ``count`` light-model frames with their first site and Compton flag."""
         events = light.simulate(self.geometry, self.module, self.rng, count, **options)
-        return [Frame(events.charges[i], events.stamps[i], events.hits[i]) for i in range(count)]
+        return [Frame(events.charges[i], events.stamps[i], events.hits[i], events.site1[i],
+                      bool(events.compton[i])) for i in range(count)]
 
     def energy(self, frame, tables=None):
         calibrated, _ = model.calibrate(tables or self.tables, frame.charges)

@@ -29,6 +29,13 @@ def build(test):
     frames = window_frames(test, EVENTS, e_low, e_high)
     test.note(f"energy window {e_low} to {e_high} (photopeak {peak})")
 
+    # Keep the truth of the frames in sending order
+    test.sent_charges = np.array([frame.charges for frame in frames])
+    test.save_array("site", np.array([frame.site for frame in frames], dtype=np.float64))
+    test.save_array("compton", np.array([frame.compton for frame in frames], dtype=bool))
+    compton = sum(frame.compton for frame in frames)
+    test.note(f"{compton} Compton events ({100 * compton / EVENTS:.1f}%)")
+
     # Space each event by its own search time, so that the queue stays short
     size = EVENTS // len(KCODES)
     cycle = 20
@@ -54,6 +61,8 @@ def check(test, run):
     kcodes = np.array([event.config[1] for event in run.records])
     if not np.array_equal(kcodes, np.repeat(KCODES, size)):
         raise AssertionError("a record has the k code of the wrong block")
+    if not np.array_equal([event.charges for event in run.records], test.sent_charges):
+        raise AssertionError("records are not in the order of the frames sent")
     levels = max(entry[0] for entry in run.timeline)
     recentered = sum(event.search.recentered for event in run.records)
     test.note(f"queue level at most {levels}, {recentered} re-centered "
