@@ -54,11 +54,14 @@ Interface            Contract
                      in cycle ``h`` pops the head, and the next head is valid no
                      earlier than ``h + 2``. A verdict accepted in cycle ``v`` on
                      an empty queue gives ``valid`` from ``v + 2``.
-``thy_query_if``     ``valid`` pulses in ``h + 9`` (``LAT_NORM``) and writes the
-                     staging register. ``load`` pulses in the cycle the
-                     first-of-event pattern reaches dist. Norm takes no new event
-                     before the cycle after ``load``.
-``thy_prep_if``      ``valid`` pulses in ``h + 9`` with the centroid cell.
+``thy_query_if``     ``valid`` pulses in ``h + LAT_NORM`` (``7 + NORM_STEPS``, 11
+                     at the default build) and writes the staging register. The
+                     query and mask stay stable until the next take. ``load``
+                     pulses in the cycle the first-of-event pattern reaches
+                     dist. Norm takes no new event before the cycle after
+                     ``load``.
+``thy_prep_if``      ``valid`` pulses in ``h + LAT_NORM`` together with the query
+                     ``valid`` and carries the centroid cell.
 ``thy_launch_if``    ``valid`` pulses in the launch cycle ``a``, the cycle of the
                      first address. Coarse launches in ``a`` only if
                      ``credit_avail`` was high in ``a - 1``. On an idle engine

@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before any design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added five more
-cases. The tables below keep each failing case, its severity, the fix now in
+cases. A third review covered the time-shared normalization lanes before
+their RTL was written. The tables below keep each failing case, its severity, the fix now in
 the design and the test or run that covers it. Test names are case files in
 ``dv/tests/cases`` run by ``make test``, unless another target is named.
 
@@ -149,3 +150,51 @@ Second review
      - A beat with a nonzero channel number that finds no frame open is
        always an order error.
      - ``corner_orphans``, ``reset_mid``
+
+Time-shared normalization lanes
+-------------------------------
+
+The channel path of ``thy_norm`` was rebuilt as 16 lanes that step through
+the channels in ``NORM_STEPS = ceil(N_CH/16)`` cycles, which moves ``P`` to
+``17 + NORM_STEPS``. The reviewer worked line-rate bursts, rejects next to
+good events, a reset during the group steps and a re-centered event followed
+by a back-to-back event through the new schedule at the small, default and
+large builds, and at 12 x 12 channels with a 5 x 5 window and one DOI bin,
+where the occupancy margin is smallest. The schedule held in every case. The
+first two rows are faults in what the plan listed as changing with it, and the
+last two are hazards that the plan left to the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The model's self-test still expected ``P = 19``, and its reader of
+       ``thy_pkg`` could not evaluate a latency that depends on ``N_CH``.
+     - minor
+     - ``thy_pkg`` keeps ``NORM_LANES`` and ``LAT_NORM_BASE`` as literals,
+       and the model computes ``LAT_NORM`` from them for each build.
+     - ``make test`` (model self-test, package cross-check)
+   * - In a line-rate burst of 30 frames at the default build the later
+       launch frees a slot one cycle later, so frame 28 is now dropped and
+       frame 29 kept. The plan claimed only the latency changed at the ports.
+     - minor
+     - Launch cycles, and with them the dropped frames and the drain time,
+       follow ``P``. Expected outcomes come from the model with the new
+       ``P``.
+     - ``back_to_back``, ``norm_burst``
+   * - A valid pulse derived from an unreset group index could fire after a
+       reset and launch an event that has no frame.
+     - minor
+     - The valid pulses and every group write come from the reset stage
+       chain.
+     - ``norm_reset`` (one-cycle reset at each step of the group pipeline)
+   * - A constant select of a padding lane is out of range at the small and
+       odd builds.
+     - minor
+     - Padding lanes take constant zero inputs and their writes are left out
+       by generate conditions.
+     - ``make lint`` at every build, ``norm_lanes``

@@ -44,6 +44,7 @@ Name           Rule                                 Default
 ``PASS_LEN``   ``WIN**2 * DOI_BINS``                196
 ``DIST_W``     ``17 + clog2(N_CH)``                 23
 ``TREE``       ``ceil(clog2(N_CH)/2)``              3
+``NORM_STEPS`` ``ceil(N_CH/16)``                    4
 ============== =================================== =========
 
 Channel ``c = row*CH_SIDE + col``. Pattern index
@@ -318,9 +319,9 @@ counted in the cycle of its handshake.
 ================ ===================================== ========= =======
 Name             Rule                                  Default   Meaning
 ================ ===================================== ========= =======
-``P``            ``19``                                19        last beat to launch, idle engine
+``P``            ``17 + NORM_STEPS``                   21        last beat to launch, idle engine
 ``G``            ``7 + TREE``                          10        last address of a pass to its decision
-``L1``           ``P + PASS_LEN - 1 + G + 3``          227       last beat to record, single pass
+``L1``           ``P + PASS_LEN - 1 + G + 3``          229       last beat to record, single pass
 ``II``           ``PASS_LEN + G``                      206       launch to next launch, single pass
 ``M``            see re-centering                      0 to 132  re-centered pass length
 ================ ===================================== ========= =======
@@ -337,7 +338,7 @@ Let ``t_last`` be the cycle of the event's last beat.
   its query has been moved from the staging register into the active
   register, which happens in cycle ``a + 4`` for the event launched in cycle
   ``a``. So the next take is no earlier than ``a + 5``.
-* The prepared event can launch from cycle ``h + 12``. Launch ``a`` is the
+* The prepared event can launch from cycle ``h + 10 + NORM_STEPS``. Launch ``a`` is the
   first cycle from then on in which the engine is free and a credit was
   available (below). The first address of the pass is issued in cycle ``a``
   and the last in ``a + PASS_LEN - 1``. The event's slot is released in cycle

@@ -22,6 +22,10 @@ module thy_norm
   localparam int unsigned N_SHIFT = 19;
   localparam int unsigned U_SHIFT = 17;
   localparam int unsigned CELL_SHIFT = 22;
+  localparam int unsigned SCALE_STAGE = 5;
+  localparam int unsigned PRODUCT_STAGE = SCALE_STAGE + 1;
+  localparam int unsigned WRITE_STAGE = SCALE_STAGE + 2;
+  localparam int unsigned STEP_W = width_of(NORM_STEPS);
   localparam int unsigned GROUP = 4;
   localparam int unsigned GROUPS = ceil_div(CH_SIDE, GROUP);
   localparam int unsigned PAD_SIDE = GROUP * GROUPS;
@@ -41,9 +45,11 @@ module thy_norm
 
   typedef logic [GROUP-1:0][LINE_W-1:0] four_lines_t;
   typedef logic [GROUP-1:0][MOMENT_W-1:0] four_moments_t;
+  typedef logic [NORM_LANES-1:0][CHARGE_W-1:0] lane_charges_t;
 
-  if (LAT_NORM != 9) begin : g_latency_check
-    $error("thy_norm stage map needs LAT_NORM = 9");
+  // The centroid cell is ready after stage 8, so the valid pulse needs at least two steps
+  if (LAT_NORM != WRITE_STAGE + NORM_STEPS || NORM_STEPS < 2) begin : g_latency_check
+    $error("thy_norm stage map needs LAT_NORM = 7 + NORM_STEPS and NORM_STEPS >= 2");
   end
 
   // Count leading zeros of the energy sum
@@ -113,8 +119,15 @@ module thy_norm
   logic [RECIP_W-1:0] y1;
 
   // Channel lanes
-  logic [N_CH-1:0][QN_W-1:0] qn;
-  logic [N_CH-1:0][LANE_KEEP_W-1:0] lane_high;
+  logic [STEP_W-1:0] step;
+  logic scale_valid;
+  logic product_valid;
+  logic [NORM_STEPS-1:0] group_write;
+  lane_charges_t [NORM_STEPS-1:0] group_charge;
+  lane_charges_t step_charge;
+  logic [NORM_LANES-1:0][QN_W-1:0] qn;
+  logic [NORM_LANES-1:0][LANE_KEEP_W-1:0] lane_high;
+  logic [NORM_LANES-1:0][U8_W-1:0] lane_u8;
   logic [N_CH-1:0][U8_W-1:0] n;
 
   // Centroid
@@ -177,8 +190,9 @@ module thy_norm
     end
   end
 
-  // Each stage register below is written once per event and then holds its value, because no
-  // new event is taken before the load. The outputs therefore stay stable after the valid pulse.
+  // The stage registers below are written once per event, and the query once per channel group.
+  // They then hold until the next take, which comes after the load, so the outputs stay stable
+  // after the valid pulse.
 
   // Capture the head event in stage 0
   always_ff @(posedge clk) begin
@@ -246,15 +260,6 @@ module thy_norm
   always_ff @(posedge clk) begin
     if (stage[2]) begin
       y0 <= seed;
-    end
-  end
-
-  // Scale every channel by the same shift in stage 2
-  for (genvar channel = 0; channel < N_CH; channel++) begin : g_scale
-    always_ff @(posedge clk) begin
-      if (stage[2]) begin
-        qn[channel] <= QN_W'((ESUM_W'(charge[channel]) << shift) >> (ESUM_W - QN_W));
-      end
     end
   end
 
@@ -345,15 +350,6 @@ module thy_norm
     end
   end
 
-  // Multiply the channels by the reciprocal in stage 7
-  for (genvar channel = 0; channel < N_CH; channel++) begin : g_product
-    always_ff @(posedge clk) begin
-      if (stage[7]) begin
-        lane_high[channel] <= lane_product_high(qn[channel], y1);
-      end
-    end
-  end
-
   // Multiply the moments by the reciprocal in stage 7
   assign ux_product = U_PROD_W'(qx) * U_PROD_W'(y1);
   assign uy_product = U_PROD_W'(qy) * U_PROD_W'(y1);
@@ -365,15 +361,6 @@ module thy_norm
     end
   end
 
-  // Round and clip the channels in stage 8
-  for (genvar channel = 0; channel < N_CH; channel++) begin : g_round
-    always_ff @(posedge clk) begin
-      if (stage[8]) begin
-        n[channel] <= round_u8(lane_high[channel]);
-      end
-    end
-  end
-
   // Scale the centroid to cells in stage 8
   assign cell_x_product = CELL_PROD_W'(ux) * CELL_PROD_W'(KU);
   assign cell_y_product = CELL_PROD_W'(uy) * CELL_PROD_W'(KU);
@@ -382,6 +369,70 @@ module thy_norm
     if (stage[8]) begin
       cell_x <= clip_cell(cell_x_product);
       cell_y <= clip_cell(cell_y_product);
+    end
+  end
+
+  // Lay out the held charges in lane groups
+  for (genvar group = 0; group < NORM_STEPS; group++) begin : g_group
+    for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_lane
+      if (group * NORM_LANES + lane < N_CH) begin : g_channel
+        assign group_charge[group][lane] = charge[group*NORM_LANES+lane];
+      end else begin : g_padding
+        assign group_charge[group][lane] = '0;
+      end
+    end
+  end
+
+  // Derive the lane strobes from the stage chain
+  assign scale_valid   = |stage[SCALE_STAGE+:NORM_STEPS];
+  assign product_valid = |stage[PRODUCT_STAGE+:NORM_STEPS];
+  assign group_write   = stage[WRITE_STAGE+:NORM_STEPS];
+
+  // Step through the groups from stage 5, then return to group 0
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step <= '0;
+    end else if (|stage[SCALE_STAGE+:NORM_STEPS-1]) begin
+      step <= step + 1'b1;
+    end else begin
+      step <= '0;
+    end
+  end
+
+  assign step_charge = group_charge[step];
+
+  // Scale one group by the shift per step
+  for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_scale
+    always_ff @(posedge clk) begin
+      if (scale_valid) begin
+        qn[lane] <= QN_W'((ESUM_W'(step_charge[lane]) << shift) >> (ESUM_W - QN_W));
+      end
+    end
+  end
+
+  // Multiply the group by the reciprocal one step later
+  for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_product
+    always_ff @(posedge clk) begin
+      if (product_valid) begin
+        lane_high[lane] <= lane_product_high(qn[lane], y1);
+      end
+    end
+  end
+
+  // Round the group and write it to the query
+  for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_round
+    assign lane_u8[lane] = round_u8(lane_high[lane]);
+  end
+
+  for (genvar group = 0; group < NORM_STEPS; group++) begin : g_write
+    for (genvar lane = 0; lane < NORM_LANES; lane++) begin : g_lane
+      if (group * NORM_LANES + lane < N_CH) begin : g_channel
+        always_ff @(posedge clk) begin
+          if (group_write[group]) begin
+            n[group*NORM_LANES+lane] <= lane_u8[lane];
+          end
+        end
+      end
     end
   end
 

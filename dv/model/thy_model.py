@@ -28,6 +28,7 @@ OKAY = 0
 SLVERR = 2
 INCR = 1
 SIZE_8 = 3
+NORM_LANES = 16
 AUTO = "auto"
 SKIP = "-"
 
@@ -115,7 +116,9 @@ class Params:
         self.pat_stride = 1 << clog2(self.n_ch)
 
         # Schedule
-        self.sched_p = 19
+        self.norm_steps = ceil_div(self.n_ch, NORM_LANES)
+        self.sched_p = 17 + self.norm_steps
+        self.prep_wait = 10 + self.norm_steps
         self.sched_g = 7 + self.tree
         self.l1 = self.sched_p + self.pass_len - 1 + self.sched_g + 3
         self.ii = self.pass_len + self.sched_g
@@ -742,7 +745,7 @@ class Block:
             if held.launch is not None:
                 due.append(held.launch + 5)
             elif self.credits < PKG["CREDITS"]:
-                due.append(max(held.take + 12, self.engine_free))
+                due.append(max(held.take + self.params.prep_wait, self.engine_free))
         elif self.order:
             last_take = -2 if self.last_take is None else self.last_take
             due.append(max(self.order[0].head, last_take + 2))
@@ -1112,11 +1115,11 @@ class Block:
 
     def launch_step(self, t):
         event = self.held
-        if event is None or event.launch is not None or t < event.take + 12:
+        params = self.params
+        if event is None or event.launch is not None or t < event.take + params.prep_wait:
             return
         if t < self.engine_free or self.credits_before >= PKG["CREDITS"]:
             return
-        params = self.params
         event.launch = t
         event.outcome = "output"
         self.releases += 1

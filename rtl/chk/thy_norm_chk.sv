@@ -3,17 +3,24 @@
 module thy_norm_chk
   import thy_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          thy_beat_if.dst    beat,
-          thy_verdict_if.src verdict,
-          thy_head_if.dst    head,
-          thy_query_if.src   query,
-          thy_prep_if.src    prep
+    input logic                                         clk,
+    input logic                                         rst_n,
+          thy_beat_if.dst                               beat,
+          thy_verdict_if.src                            verdict,
+          thy_head_if.dst                               head,
+          thy_query_if.src                              query,
+          thy_prep_if.src                               prep,
+    input logic              [width_of(NORM_STEPS)-1:0] step,
+    input logic              [          NORM_STEPS-1:0] group_write
 );
+
+  localparam int unsigned SCALE_STAGE = LAT_NORM_BASE - 2;
+  localparam int unsigned WRITE_STAGE = LAT_NORM_BASE;
 
   logic last_beat;
   logic held;
+  logic ready;
+  logic [LAT_NORM:1] take_history;
 
   assign last_beat = beat.valid && beat.last;
 
@@ -25,6 +32,26 @@ module thy_norm_chk
       held <= 1'b1;
     end else if (query.load) begin
       held <= 1'b0;
+    end
+  end
+
+  // Delay the take by the norm latency
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_history <= '0;
+    end else begin
+      take_history <= {take_history[LAT_NORM-1:1], head.take};
+    end
+  end
+
+  // Track the query from its pulse to the next take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else if (head.take) begin
+      ready <= 1'b0;
+    end else if (query.valid) begin
+      ready <= 1'b1;
     end
   end
 
@@ -59,7 +86,7 @@ module thy_norm_chk
   assert property (@(posedge clk) disable iff (!rst_n) head.take |-> ##LAT_NORM query.valid);
 
   assert_query_has_take :
-  assert property (@(posedge clk) disable iff (!rst_n) query.valid |-> $past(head.take, LAT_NORM));
+  assert property (@(posedge clk) disable iff (!rst_n) query.valid |-> take_history[LAT_NORM]);
 
   assert_prep_with_query :
   assert property (@(posedge clk) disable iff (!rst_n) prep.valid == query.valid);
@@ -67,10 +94,44 @@ module thy_norm_chk
   assert_prep_energy_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) prep.valid |-> prep.energy != '0);
 
+  // Group steps
+  for (genvar group = 0; group < NORM_STEPS; group++) begin : g_group
+    assert_step_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head.take |-> ##(SCALE_STAGE + group) step == group);
+
+    assert_write_after_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head.take |-> ##(WRITE_STAGE + group) group_write == NORM_STEPS'(1 << group));
+  end
+
+  assert_step_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(step) < NORM_STEPS);
+
+  assert_write_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(group_write));
+
+  assert_write_when_held :
+  assert property (@(posedge clk) disable iff (!rst_n) group_write != '0 |-> held);
+
+  assert_no_write_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> group_write == '0);
+
+  // Prepared event held until the next take
+  assert_query_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> $stable(
+      {query.query, query.mask}
+  ));
+
+  assert_prep_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> $stable(
+      {prep.cell_x, prep.cell_y, prep.energy, prep.sat_count, prep.kcode}
+  ));
+
   // Control lines are never unknown
   assert_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {verdict.valid, head.take, query.valid, prep.valid}
+      {verdict.valid, head.take, query.valid, prep.valid, step, group_write}
   ));
 
 endmodule
