@@ -45,13 +45,25 @@ def round_half_up(value):
     return math.floor(Fraction(value) + Fraction(1, 2))
 
 
+# N_CH, NORM_STEPS, P, PASS_LEN, G, L1 and II per build
+SCHEDULES = {
+    "6,16,5,1": (36, 3, 20, 25, 10, 57, 35),
+    "8,32,7,4": (64, 4, 21, 196, 10, 229, 206),
+    "12,48,9,4": (144, 9, 26, 324, 11, 363, 335),
+    "7,20,9,3": (49, 4, 21, 243, 10, 276, 253),
+    "12,16,5,1": (144, 9, 26, 25, 11, 64, 36),
+}
+PKG_LATENCIES = ("LAT_HEAD", "LAT_NORM_BASE", "NORM_LANES", "LAT_COARSE", "LAT_REF", "LAT_DECIDE",
+                 "LAT_RESULT", "LAT_OUT")
+
+
 def test_sizes():
     start = section("derived sizes")
     params = model.Params()
     got = (params.n_ch, params.beats, params.esum_w, params.pat_w, params.lib_banks,
            params.lib_depth, params.idx_w, params.pass_len, params.dist_w, params.tree,
            params.sched_p, params.sched_g, params.l1, params.ii, params.ku)
-    check("default set", got == (64, 16, 18, 512, 2, 4096, 12, 196, 23, 3, 19, 10, 227, 206, 8192),
+    check("default set", got == (64, 16, 18, 512, 2, 4096, 12, 196, 23, 3, 21, 10, 229, 206, 8192),
           str(got))
     small = model.Params(6, 16, 5, 1)
     check("6,16,5,1", (small.n_ch, small.beats, small.esum_w, small.lib_banks, small.idx_w,
@@ -63,13 +75,26 @@ def test_sizes():
           == (144, 36, 20, 5, 14, 324, 25, 4, 256))
     check("PARAM register", params.register_value() == 8 | (32 << 4) | (7 << 10) | (4 << 14))
 
-    # Compare the schedule with the latencies in thy_pkg
+    # Check the norm steps and the schedule against the worked figures
+    for text, figures in SCHEDULES.items():
+        sized = model.Params.parse(text)
+        got = (sized.n_ch, sized.norm_steps, sized.sched_p, sized.pass_len, sized.sched_g,
+               sized.l1, sized.ii)
+        check(f"schedule at {text}", got == figures, str(got))
+
+    # Compare the schedule with the latencies in thy_pkg, with LAT_NORM worked out per build
     pkg = model.PKG
-    stages = (pkg["LAT_HEAD"] + pkg["LAT_NORM"] + pkg["LAT_COARSE"],
-              pkg["LAT_REF"] + 1 + params.tree + pkg["LAT_DECIDE"],
-              pkg["LAT_RESULT"] + pkg["LAT_OUT"])
-    check("thy_pkg latencies give P, G and the tail", stages == (params.sched_p, params.sched_g, 3),
-          str(stages))
+    missing = [name for name in PKG_LATENCIES if name not in pkg]
+    check("thy_pkg latency literals", not missing, f"(not found: {' '.join(missing)})" if missing else "")
+    if not missing:
+        for text in SCHEDULES:
+            sized = model.Params.parse(text)
+            lat_norm = pkg["LAT_NORM_BASE"] + model.ceil_div(sized.n_ch, pkg["NORM_LANES"])
+            stages = (pkg["LAT_HEAD"] + lat_norm + pkg["LAT_COARSE"],
+                      pkg["LAT_REF"] + 1 + sized.tree + pkg["LAT_DECIDE"],
+                      pkg["LAT_RESULT"] + pkg["LAT_OUT"])
+            check(f"thy_pkg latencies give P, G and the tail at {text}",
+                  stages == (sized.sched_p, sized.sched_g, 3), f"(LAT_NORM {lat_norm}, {stages})")
     for ch_side in range(6, 13):
         energy_max = ch_side * ch_side * 4095
         sized = model.Params(ch_side, 16, 5, 1)
@@ -378,7 +403,8 @@ def test_cycles(cache):
     leave = run.records[0].leave
     check("idle latency is L1", leave == 10 + params.beats - 1 + params.l1, f"(cycle {leave})")
     event = run.records[0]
-    check("launch and take cycles", event.take == event.last + 7 and event.launch == event.last + 19)
+    check("launch and take cycles", event.take == event.last + 7 and event.launch == event.last + 21,
+          f"(take {event.take}, launch {event.launch}, last {event.last})")
 
     # APPLY reaches first beats from w + 2
     for offset, kcode in ((1, 0), (2, 3)):
