@@ -1,16 +1,13 @@
 #!/usr/bin/env python3
-"""Mutant line drawing
-
-Draws one-line faults for a unit's RTL files with shuf, picks each fault
-from the fixed operator list below, and appends rows to the mutant table.
-Existing rows are never changed, so later draws only add rows.
-"""
+"""Mutant line drawing"""
 
 import argparse
 import re
 import subprocess
 import sys
 from pathlib import Path
+
+from run_mutants import locate
 
 # Fixed operator list: (name, kind, pattern, replacement)
 OPERATORS = [
@@ -84,8 +81,18 @@ def main():
     header = "id\tunit\tkind\tfile\tline\toperator\told\tnew\ttest"
     if not rows:
         rows = [header]
-    taken = {(row.split("\t")[3], row.split("\t")[4]) for row in rows[1:]}
-    next_id = len(rows)
+
+    # Take each row's line where its text now sits, and refuse to draw around a gone row
+    taken = set()
+    for row in rows[1:]:
+        ident, _, _, name, number, _, old = row.split("\t")[:7]
+        found, _ = locate(Path(name), int(number), old)
+        if found is None:
+            sys.exit(f"draw: {ident} is gone from {name}, remove it from {table} first")
+        taken.add((name, str(found)))
+
+    # Number new rows past the largest id, so a removed row's id is never reused
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0) + 1
 
     # Collect candidates per kind
     pools = {"control": [], "data": []}

@@ -47,6 +47,21 @@ def read_rows(path, columns):
     return rows
 
 
+def locate(path, number, old):
+    """Return (line number or None, lines holding ``old``) for a row's fault.
+
+    The drawn line wins when it still holds the text. Otherwise the text must occur
+    on exactly one line of the file, because two copies leave the fault ambiguous.
+    """
+    if not path.is_file():
+        return None, 0
+    lines = [line.strip() for line in path.read_text().splitlines()]
+    matches = [index for index, line in enumerate(lines, 1) if line == old]
+    if number in matches:
+        return number, len(matches)
+    return (matches[0] if len(matches) == 1 else None), len(matches)
+
+
 def run_logged(command, env, log):
     """Run ``command`` into ``log`` and return its exit code, or TIMEOUT when a simulation timed out."""
     result = subprocess.run(command, cwd=ROOT, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
@@ -88,18 +103,18 @@ def verdict(code):
     return {0: "passed", BUILD_ERROR: "build-error", TIMEOUT: "timeout"}.get(code, "failed")
 
 
-def run_one(row, out_root, catchers, proofs):
-    """Apply one mutant to a copy of rtl/, run its test, then its catcher or proof."""
-    ident, unit, kind, name, number, operator, old, new, test = row
+def run_one(row, number, out_root, catchers, proofs):
+    """Apply one mutant at ``number`` to a copy of rtl/, run its test, then its catcher or proof."""
+    ident, unit, kind, name, _, operator, old, new, test = row
     work = out_root / ident
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     cases = out_root / "cases"
 
-    # Apply the one-line fault
+    # Apply the one-line fault, checking the copy still carries the located text
     target = work / name
     lines = target.read_text().splitlines()
-    index = int(number) - 1
+    index = number - 1
     if index >= len(lines) or lines[index].strip() != old:
         return ident, "gone", "", 0.0
     lines[index] = lines[index].replace(old, new)
@@ -135,7 +150,7 @@ def run_one(row, out_root, catchers, proofs):
 
 
 def run_baseline(test, out_root):
-    """Run a catcher test on the product RTL, where it must pass."""
+    """Run a drawn or catcher test on the product RTL, where it must pass."""
     work = out_root / "baseline"
     name = test[4:].replace("@", ".").replace(",", "_").replace("*", ".x") if test != "knn_unit" else test
     work.mkdir(parents=True, exist_ok=True)
@@ -166,8 +181,34 @@ def main():
             raise SystemExit(f"mutants: {ident} is resolved but not in {table}")
     for ident in sorted((set(waived) & set(catchers)) | (set(waived) & set(proofs)) | (set(catchers) & set(proofs))):
         raise SystemExit(f"mutants: {ident} is resolved more than once")
+
+    # Find each row's line by its text and report moved and gone rows
+    located = {}
+    gone = []
+    for ident, _, _, name, number, _, old, _, _ in rows:
+        found, copies = locate(ROOT / name, int(number), old)
+        if found is None:
+            gone.append(ident)
+            if not (ROOT / name).is_file():
+                where = f"{name} is missing"
+            elif copies == 0:
+                where = f"text not in {name}"
+            else:
+                where = f"text on {copies} lines of {name}, none of them line {number}"
+            print(f"mutants: GONE {ident} ({where}): {old}", flush=True)
+        elif found != int(number):
+            print(f"mutants: {ident} moved from {name}:{number} to line {found}", flush=True)
+        located[ident] = found
+    if gone:
+        print(f"mutants: the table holds gone rows ({' '.join(gone)}), remove them and draw replacements",
+              flush=True)
+
     if args.only:
+        unknown = sorted(set(args.only) - known)
+        if unknown:
+            raise SystemExit(f"mutants: {' '.join(unknown)} not in {table}")
         rows = [row for row in rows if row[0] in args.only]
+    rows = [row for row in rows if located[row[0]] is not None]
     out_root = Path(args.out).resolve()
     out_root.mkdir(parents=True, exist_ok=True)
 
@@ -183,13 +224,14 @@ def main():
         print(f"mutants: generating {case} at {params}", flush=True)
         subprocess.run([sys.executable, str(ROOT / "dv/model/gen_tests.py"), case, "--params", params,
                         "--out", str(folder)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
-    baselines = sorted({catchers[row[0]] for row in rows if row[0] in catchers})
-    print(f"mutants: {len(rows)} rows, {len(baselines)} catcher baselines, {args.jobs} jobs", flush=True)
+    # A kill counts only when the same test passes on the product RTL
+    baselines = sorted({row[8] for row in rows} | {catchers[row[0]] for row in rows if row[0] in catchers})
+    print(f"mutants: {len(rows)} rows, {len(baselines)} baselines, {args.jobs} jobs", flush=True)
 
-    # Run the catcher baselines and the rows in one pool
+    # Run the baselines and the rows in one pool
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         baseline_jobs = [pool.submit(run_baseline, test, out_root) for test in baselines]
-        row_jobs = [pool.submit(run_one, row, out_root, catchers, proofs) for row in rows]
+        row_jobs = [pool.submit(run_one, row, located[row[0]], out_root, catchers, proofs) for row in rows]
         clean = {}
         for job in baseline_jobs:
             test, result, elapsed = job.result()
@@ -198,6 +240,8 @@ def main():
         results = []
         for job in row_jobs:
             ident, status, how, elapsed = job.result()
+            if status == "killed" and clean[how] != "passed":
+                status = "test-broken"
             if status == "caught" and clean[how] != "passed":
                 status = "catcher-broken"
             if status == "survived" and ident in waived:
@@ -208,13 +252,15 @@ def main():
 
     # Summarize the table
     resolved = {"killed", "caught", "proved", "waived"}
+    results += [(ident, "gone", "line not found", 0.0) for ident in gone]
     failed = [(ident, status) for ident, status, _, _ in results if status not in resolved]
     if len(waived) > 2:
         failed.append(("waivers", f"{len(waived)} waived, at most 2 allowed"))
     print("\nmutants: id   status        by")
     for ident, status, how, _ in results:
         print(f"mutants: {ident}  {status:<13} {how}")
-    counts = {status: sum(1 for result in results if result[1] == status) for status in sorted(resolved)}
+    counts = {status: sum(1 for result in results if result[1] == status)
+              for status in sorted({result[1] for result in results})}
     print("mutants: " + ", ".join(f"{count} {status}" for status, count in counts.items() if count)
           + f", in {time.time() - started:.0f} s")
     for ident, status in failed:
