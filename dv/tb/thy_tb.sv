@@ -1115,6 +1115,12 @@ module thy_tb;
     string expect_line;
     string seen_line;
 
+`ifdef THY_GLS
+    // Skip the comparison, the selector monitor is not bound to a netlist
+    $display("thy_tb: gate-level build, selector results not compared");
+    return;
+`endif
+
     expect_fd = $fopen({test_dir, "/expect_neighbors.txt"}, "r");
     if (expect_fd == 0) begin
       $display("thy_tb: no expect_neighbors.txt, selector results not compared");

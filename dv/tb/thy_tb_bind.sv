@@ -1,5 +1,9 @@
 // Monitor binds
 
+// Leave the monitor out of gate-level builds. A flat netlist has no thy_knn
+// to bind to, and the bound checkers of rtl/chk are not compiled for it either.
+`ifndef THY_GLS
+
 // Connect the monitor signal by signal. Verilator refuses an interface port
 // whose modport differs from the one thy_knn declares for result.
 bind thy_knn thy_tb_knn_monitor u_knn_monitor (
@@ -10,3 +14,5 @@ bind thy_knn thy_tb_knn_monitor u_knn_monitor (
     .entry_dist (result.entry_dist),
     .entry_index(result.entry_index)
 );
+
+`endif

@@ -28,13 +28,14 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
   The energy window is applied while a frame arrives, so rejected events never
   delay the next one.
 - Reciprocal by seed table and one Newton-Raphson step, u8 channels at 1/512
-  per LSB, Anger centroid through a 64 x 64 correction table.
+  per LSB from 16 shared lanes that step through the channel groups, Anger
+  centroid through a 64 x 64 correction table.
 - Windowed search of `WIN x WIN x DOI_BINS` patterns at one pattern per cycle,
   64-lane squared distance, streaming selector with k of 1, 2, 4, 8 or 16 set
   at run time and ties to the lower pattern index, one re-centered pass when
   the nearest neighbor lies on the window rim.
 - Fixed latency from the last beat of an event at the head of the queue to its
-  record (227 cycles single pass, plus `G + M` with re-centering, at the
+  record (229 cycles single pass, plus `G + M` with re-centering, at the
   default build).
 - Time from the four earliest skew-corrected stamps, wrap-safe, minus a
   per-pattern offset.
@@ -69,8 +70,10 @@ make test
 ```
 
 `make test` runs the model self-checks, the register header check, the
-selector unit testbench, the top-level regression over the four builds and the
-two target jobs (accuracy and drop rate). `make lint` runs Verilator `-Wall`
+selector unit testbench, the top-level regression over the four builds and
+one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
+norm has the least time between events), and the two target jobs (accuracy
+and drop rate). `make lint` runs Verilator `-Wall`
 and slang on every shipped build, and `make elab` elaborates every build in
 Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage`, `make formal` and `make mutants` measure line and
@@ -94,13 +97,13 @@ otherwise, by the make target named in the row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, last beat to record, single pass | at most 240 cycles, equal for every event | 227 cycles on every record taken with the sink ready | `make test` |
-| Latency with a re-centered pass | at most 440 cycles | 227 + G + M cycles on every re-centered record, at the cycle the model predicts, with G = 10 and M at most 132, so at most 369 | `make test` |
+| Latency, last beat to record, single pass | at most 240 cycles, equal for every event | 229 cycles on every record taken with the sink ready | `make test` |
+| Latency with a re-centered pass | at most 440 cycles | 229 + G + M cycles on every re-centered record, at the cycle the model predicts, with G = 10 and M at most 132, so at most 371 | `make test` |
 | Dropped events, 50,000 Poisson events at 1.2 million per second | under 0.1 %, counter exact | 0 of 50,000, every counter equal to the model | `make test` (`test-poisson`) |
 | Identical neighbor sets against a double-precision exhaustive kNN, k = 1, 2, 4, 8, 16 | at least 99 % | 96.0, 93.4, 90.8, 84.1, 72.9 % (missed) | `make test` (`test-accuracy`) |
 | RMS position difference, same blocks | under 0.1 mm | 0.41, 0.36, 0.39, 0.44, 0.29 mm (missed) | `make test` (`test-accuracy`) |
-| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +533.6 ps, TNS 0 | `make synth` |
-| Cells after synthesis | | 288,821 standard cells and 36 macros (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`) | `make synth` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +477.7 ps, TNS 0 (+533.6 ps before the normalization lanes were shared) | `make synth` |
+| Cells after synthesis, report total | | 235,907 with 36 macros among them (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`), down from 288,821 before the normalization lanes were shared | `make synth` |
 | Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 100.00 % branches, 47 of 47 cover points hit | `make coverage` |
 | Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
 | Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
@@ -111,13 +114,32 @@ blocks give 99.9, 99.8, 99.4, 98.3 and 90.2 % identical sets, which shows that
 most of the miss comes from the u8 query format and the rest from the search
 window.
 
+The accuracy job also splits its figures by event class (13,931 single-site
+and 6,069 two-site Compton events) and measures how far each position lies from
+the light model's true first interaction point. The windowed search costs
+almost nothing in resolution, because the block's records and the exhaustive
+search land at the same distance from the true point. The figures are for k =
+1, 2, 4, 8 and 16, from `make test` (`test-accuracy`).
+
+| Figure | Single-site | Compton |
+|---|---|---|
+| Identical neighbor sets against the exhaustive kNN | 96.1, 93.4, 90.9, 83.7, 73.8 % | 95.8, 93.5, 90.5, 84.8, 70.8 % |
+| RMS position difference against the exhaustive kNN | 0.33, 0.29, 0.23, 0.21, 0.26 mm | 0.55, 0.48, 0.62, 0.71, 0.35 mm |
+| RMS xy distance from the true point, block records | 1.11, 1.00, 0.99, 0.98, 1.14 mm | 5.54, 5.62, 5.12, 5.48, 5.97 mm |
+| RMS xy distance from the true point, exhaustive kNN | 1.12, 1.00, 0.99, 0.99, 1.15 mm | 5.54, 5.60, 5.12, 5.51, 6.06 mm |
+| RMS 3-D distance from the true point, block records | 1.64, 1.54, 1.50, 1.47, 1.68 mm | 6.19, 6.25, 5.74, 6.12, 6.60 mm |
+| RMS 3-D distance from the true point, exhaustive kNN | 1.65, 1.55, 1.50, 1.47, 1.67 mm | 6.19, 6.22, 5.73, 6.13, 6.67 mm |
+
+A two-site event puts its light between the two sites, so its position lies
+about 5 to 6 mm from the first site whichever search is used.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall. The u8 query at 1/512 per LSB alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
+| Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
 | `make pnr` is not built | Layout of the reduced-size builds has not been run, so routing, DRC and the hold repair at the fast corner are unverified. The fast corner shows hold violations at the macro `ce_in` pins before clock-tree synthesis. |
-| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 parallel reciprocal lanes in norm, the 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met, and area has no stated target. |
+| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met, and area has no stated target. |
 | Synthesis takes about 20 minutes | With `-noabc` the final mapping receives about 256,000 raw gates. `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
