@@ -13,7 +13,7 @@ DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
 TARGETS := $(BUILD)/targets
 
-.PHONY: all lint test elab coverage formal mutants synth clean
+.PHONY: all lint test elab coverage formal mutants synth pnr gls clean
 .PHONY: test-model test-unit test-top test-accuracy test-poisson
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -86,6 +86,23 @@ synth:
 	  grep '^sta:' $(SYNTH_WORK)/sta_$$corner.log; \
 	done
 	@python3 syn/report.py $(SYNTH_WORK) WC
+
+# Lay out every unit in the README's layout table, two runs at a time, outside CI
+PNR_WORK ?= $(abspath $(BUILD))/pnr
+PNR_RUNS := knn_default ctrl_default coarse_default time_default ref_default dist_small ingest_small
+
+.PHONY: $(addprefix pnr-,$(PNR_RUNS))
+
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
+	for run in $(PNR_RUNS); do \
+	  grep -H 'verdict verdict' $(PNR_WORK)/$$run/verdict.txt || { echo "pnr: no verdict for $$run"; status=1; }; \
+	done; \
+	exit $$status
+
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%:
+	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
+	  "$(DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/$*
 
 clean:
 	rm -rf $(BUILD)

@@ -1,14 +1,18 @@
-# OpenROAD flow setup for thy_top
+# OpenROAD flow setup for the top or one unit
+
+# Design and build
+THY_DESIGN ?= thy_top
+THY_DEFS ?=
 
 export PLATFORM = asap7
-export DESIGN_NAME = thy_top
-export DESIGN_NICKNAME = thy_top
+export DESIGN_NAME = $(THY_DESIGN)
+export DESIGN_NICKNAME = $(THY_DESIGN)
 
 THY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Sources and build macros
-THY_DEFS ?=
-export VERILOG_FILES = $(addprefix $(THY_ROOT)/,$(shell grep -v '^\s*\#' $(THY_ROOT)/rtl/thy.f))
+# Sources, a flat-port wrapper when the design is a unit
+export VERILOG_FILES = $(addprefix $(THY_ROOT)/,$(shell grep -v '^\s*\#' $(THY_ROOT)/rtl/thy.f)) \
+                       $(wildcard $(THY_ROOT)/syn/pnr/$(THY_DESIGN).sv)
 export VERILOG_DEFINES = $(addprefix -D,$(THY_DEFS))
 export SDC_FILE = $(THY_ROOT)/syn/constraints.sdc
 
@@ -32,7 +36,16 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan, with a lower utilization where a 166.6 um tall table macro
+# (fakeram7_2048x39) would not fit the core the unit's area gives
+THY_UTILIZATION_thy_coarse_flat = 20
+THY_UTILIZATION_thy_time_flat = 25
+export CORE_UTILIZATION = $(or $(THY_UTILIZATION_$(THY_DESIGN)),40)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Repair setup 20 ps past zero, because detailed routing moves slack by a few
+# picoseconds. Keep the hold margin at 5 ps, because a larger one sends repair
+# into its buffer limit (20 % of the instances) on units with many short paths.
+export SETUP_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5

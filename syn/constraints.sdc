@@ -1,6 +1,7 @@
 # Thyone-PET clock and I/O constraints
 
-current_design thy_top
+# Leave out current_design, so the file constrains whichever design is linked,
+# the top or a unit wrapper.
 
 # Keep the name clk_period, because the flow reads the period for abc from it.
 set clk_period 2604

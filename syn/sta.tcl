@@ -9,7 +9,12 @@ file mkdir $out_dir
 
 # Read the libraries of the corner
 puts "sta: corner $corner ($process)"
-set libs [lsort [glob [file join $lib_dir asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_${process}_nldm_2*.lib*]]]
+# Name each library file, because the FF corner ships a second SIMPLE library
+# (250407) that the flow does not read and that redefines cells
+set libs {}
+foreach {group stamp} {AO 211120.lib.gz INVBUF 220122.lib.gz OA 211120.lib.gz SEQ 220123.lib SIMPLE 211120.lib.gz} {
+  lappend libs [file join $lib_dir asap7sc7p5t_${group}_RVT_${process}_nldm_${stamp}]
+}
 foreach macro {fakeram7_256x256 fakeram7_2048x39 fakeregfile_128x64} {
   lappend libs [file join $lib_dir $macro.lib]
 }

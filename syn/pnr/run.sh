@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Layout of one design at one build
+set -euo pipefail
+
+if [ $# -ne 4 ]; then
+  echo "usage: run.sh DESIGN BUILD \"DEFINES\" WORK_DIR" >&2
+  exit 2
+fi
+design="$1"
+build="$2"
+defines="$3"
+work="$(realpath -m "$4")"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+flow="${FLOW_HOME:-/opt/orfs/flow}"
+cores="${NUM_CORES:-3}"
+mkdir -p "$work"
+rm -f "$work/verdict.txt"
+
+# Run the flow from synthesis to the final report
+echo "pnr: $design at the $build build in $work"
+start=$(date +%s)
+set +e
+TMPDIR=/tmp TERM=xterm make --no-print-directory -C "$flow" \
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
+  THY_DESIGN="$design" THY_DEFS="$defines" finish 2>&1 |
+  tee "$work/flow.log" | sed -un "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p"
+status=${PIPESTATUS[0]}
+set -e
+echo "pnr: flow exit $status after $(( ($(date +%s) - start) / 60 )) min, log in $work/flow.log"
+
+# Judge the run, even a failed one, so the stage reached is printed
+verdict=0
+python3 "$root/syn/pnr/verdict.py" --work "$work" --design "$design" --build "$build" || verdict=$?
+if [ "$status" -ne 0 ] || [ "$verdict" -ne 0 ]; then
+  exit 1
+fi

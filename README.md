@@ -79,7 +79,7 @@ Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage`, `make formal` and `make mutants` measure line and
 branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
 `bash .ci/run`, which calls all six and takes about 30 minutes on 8 cores.
-`make synth` runs outside CI.
+`make synth` and `make pnr` run outside CI.
 
 The shipped builds are:
 
@@ -133,13 +133,44 @@ search land at the same distance from the true point. The figures are for k =
 A two-site event puts its light between the two sites, so its position lies
 about 5 to 6 mm from the first site whichever search is used.
 
+## Layout
+
+`make pnr` runs the stock OpenROAD flow from one config (`syn/config.mk`) and
+one SDC (`syn/constraints.sdc`) on each unit alone, because the whole block is
+far past 40,000 cells. A unit with interface ports is wrapped by a thin
+flat-port module in `syn/pnr/`, and `syn/pnr/verdict.py` reads the flow's
+reports, times the routed design again at the WC and BC corners, and prints a
+verdict per run. Units under about 40,000 cells run at the default build, and
+larger ones at the small build. A run passes with every net routed, no router
+DRC violation and no negative setup or hold slack at either corner at 384 MHz.
+`make pnr` fails today, because only three of its seven runs pass (see the
+known issues). The figures below are worst slacks in picoseconds, with total
+negative slack 0 in every finished run.
+
+| Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
+|---|---|---|---|---|---|---|---|
+| `thy_knn` | default | 9,561 / 10,764 | none | 0 | +322.0 / +43.1 | +1114.2 / +16.0 | pass |
+| `thy_ctrl` | default | 7,233 / 7,925 | none | 0 | +318.0 / +22.7 | +673.1 / +7.8 | pass |
+| `thy_coarse` | default | 1,409 / 2,316 | 2 `fakeram7_2048x39` | 0 | +1113.4 / +59.0 | +1502.6 / +3.6 | pass |
+| `thy_ref` | default | 31,485 | 32 `fakeram7_256x256` | | | | fails at clock-tree synthesis |
+| `thy_time` | default | 17,974 | 2 `fakeram7_2048x39` | | | | not finished |
+| `thy_dist` | small | 23,344 | none | | | | not finished |
+| `thy_ingest` | small | about 55,000 (estimate) | | | | | not run |
+| `thy_norm` | | | | | | | not run |
+
+The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
+5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
+buffer limit.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `make pnr` is not built | Layout of the reduced-size builds has not been run, so routing, DRC and the hold repair at the fast corner are unverified. The fast corner shows hold violations at the macro `ce_in` pins before clock-tree synthesis. |
-| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met, and area has no stated target. |
+| `make pnr` fails | Three of seven unit runs pass. `thy_ref` fails at clock-tree synthesis: its 32 macros make a die of 488 x 488 um, the clock reaches the flops 1,100 ps (BC) to 1,463 ps (WC) after the ideal edge, and the port delays, which are referenced to the ideal edge, cannot absorb that. Hold fails by up to 1,382 ps on inputs, and after 1,527 hold buffers detailed placement failed. How port delays are referenced for a unit laid out alone (for example a virtual I/O clock with the unit's insertion delay) is not decided yet, and the whole top would meet the same question. `thy_time` and `thy_dist` had not finished routing, `thy_ingest` (about 55,000 cells even at the small build by the same hand-run hierarchical synthesis, because of its flop queue) and `thy_norm` after the lane change have not been laid out. |
+| `make gls` is not in place | The gate-level smoke test and the reset-from-X check of the synthesized netlist have not run to completion. |
+| Input queue in flops | The 16-event queue (12,288 bits at the default build) is built from flops with wide read multiplexers. A hierarchical synthesis run by hand, outside any make target, put it at about 67,000 cells at the default build, and it keeps `thy_ingest` above the layout limit even at the small build. |
+| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 distance lanes and the 12,288-bit flop queue dominate. Timing is met after synthesis, and area has no stated target. |
 | Synthesis takes about 20 minutes | With `-noabc` the final mapping receives about 256,000 raw gates. `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
