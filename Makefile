@@ -13,7 +13,7 @@ DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
 TARGETS := $(BUILD)/targets
 
-.PHONY: all lint test elab coverage formal mutants synth pnr gls clean
+.PHONY: all lint test elab coverage formal mutants synth pnr clean
 .PHONY: test-model test-unit test-top test-accuracy test-poisson
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
