@@ -42,6 +42,16 @@ THY_UTILIZATION_thy_coarse_flat = 20
 THY_UTILIZATION_thy_time_flat = 25
 export CORE_UTILIZATION = $(or $(THY_UTILIZATION_$(THY_DESIGN)),40)
 export PLACE_DENSITY = 0.55
+
+# Clock insertion delay assumed at the ports, in ps (see syn/constraints.sdc).
+# thy_ref: its 32 library macros spread the clock over a 488 um die, and its
+# first clock-tree run put 1,100 to 1,500 ps of insertion delay on the register
+# tree; with the ports referenced to the bare clock edge the inputs showed up
+# to 1,382 ps of hold violation, more than repair could place buffers for. The
+# neighbours that drive and read those ports sit on the same tree, so the ports
+# are referenced to 1,200 ps, inside the range that run measured.
+THY_IO_LATENCY_thy_ref_flat = 1200
+export THY_IO_LATENCY = $(or $(THY_IO_LATENCY_$(THY_DESIGN)),0)
 export MACRO_PLACE_HALO = 2 2
 
 # Repair setup 20 ps past zero, because detailed routing moves slack by a few

@@ -10,9 +10,27 @@ set input_min [expr {$clk_period * 0.05}]
 set output_max [expr {$clk_period * 0.30}]
 set output_min [expr {$clk_period * 0.05}]
 
-# Core clock
+# Clock insertion delay assumed at the unit's ports, in ps. A unit's ports
+# meet flops of its neighbours, which the same clock tree reaches at about the
+# unit's own insertion delay. The port delays are therefore given against a
+# virtual clock io_clk that arrives that much after the clock port. The core
+# clock gets the same figure as its ideal latency, so paths through the ports
+# are timed alike before clock-tree synthesis; once the clock is propagated its
+# real insertion delay replaces it. syn/config.mk sets the figure per design
+# (0, the port referenced to the bare clock edge, unless a reason is given
+# there).
+if {[info exists ::env(THY_IO_LATENCY)] && $::env(THY_IO_LATENCY) ne ""} {
+  set io_latency $::env(THY_IO_LATENCY)
+} else {
+  set io_latency 0
+}
+
+# Core clock and the virtual clock of the ports
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+create_clock -name io_clk -period $clk_period
+set_clock_latency $io_latency [get_clocks clk]
+set_clock_latency -source $io_latency [get_clocks io_clk]
+set_clock_uncertainty 50 [get_clocks {clk io_clk}]
 
 # Port drive and load
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
@@ -20,7 +38,7 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 [all_outputs]
 
 # Input and output delays
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
-set_output_delay -min $output_min -clock clk [all_outputs]
+set_input_delay -max $input_max -clock io_clk $data_inputs
+set_input_delay -min $input_min -clock io_clk $data_inputs
+set_output_delay -max $output_max -clock io_clk [all_outputs]
+set_output_delay -min $output_min -clock io_clk [all_outputs]
