@@ -104,7 +104,11 @@ Array          Size (default)   Wrapper      Owner
 ============== ================ ============ ===========
 Library        2 x 4,096 x 256  single-port  ref
 Queue          16 x 64 x 12     1R1W, one    ingest
-                                array a beat
+                                array, a
+                                beat per
+                                column group
+                                (bit write
+                                mask)
 Correction     4,096 x 12       single-port  coarse
 Time offset    4,096 x 16       single-port  time
 Channel        64 x 45          flops        ingest, time

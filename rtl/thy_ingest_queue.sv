@@ -36,7 +36,7 @@ module thy_ingest_queue
     output logic [ LEVEL_W-1:0]               order_count
 );
 
-  localparam int unsigned ROW_W = LANES * CHARGE_W;
+  localparam int unsigned QROW_W = N_CH * CHARGE_W;
 
   logic [SATCNT_W-1:0] sat_running_q;
   logic [SATCNT_W-1:0] sat_total;
@@ -55,8 +55,6 @@ module thy_ingest_queue
   logic [KCODE_W-1:0] head_kcode_q;
   logic taken_q;
   logic [SLOT_W-1:0] taken_slot_q;
-
-  logic [BEATS-1:0][ROW_W-1:0] row_data;
 
   // Count saturated lanes of the frame
   always_comb begin
@@ -87,21 +85,36 @@ module thy_ingest_queue
     end
   end
 
-  // Store calibrated charges, one RAM per beat
-  for (genvar row = 0; row < BEATS; row++) begin : g_row
-    thy_ram_1r1w #(
-        .WIDTH(ROW_W),
-        .DEPTH(QUEUE_EVENTS)
-    ) u_ram (
-        .clk  (clk),
-        .we   (beat_valid && (beat_index == BEAT_W'(row))),
-        .waddr(beat_slot),
-        .wdata(beat_charge),
-        .re   (read_issue),
-        .raddr(order_head),
-        .rdata(row_data[row])
-    );
+  // Store calibrated charges in one array, an event per row and a channel
+  // per column group, so the queue maps to macros as one 1R1W array and the
+  // head event reads out whole in one cycle. A beat writes its channels under
+  // the bit write mask.
+  logic [QROW_W-1:0] queue_wdata;
+  logic [QROW_W-1:0] queue_wmask;
+  logic [QROW_W-1:0] queue_rdata;
+
+  always_comb begin
+    queue_wdata = '0;
+    queue_wmask = '0;
+    for (int channel = 0; channel < N_CH; channel++) begin
+      queue_wdata[channel*CHARGE_W+:CHARGE_W] = beat_charge[channel%LANES];
+      queue_wmask[channel*CHARGE_W+:CHARGE_W] = {CHARGE_W{beat_index == BEAT_W'(channel / LANES)}};
+    end
   end
+
+  thy_ram_1r1w #(
+      .WIDTH(QROW_W),
+      .DEPTH(QUEUE_EVENTS)
+  ) u_ram (
+      .clk  (clk),
+      .we   (beat_valid),
+      .waddr(beat_slot),
+      .wdata(queue_wdata),
+      .wmask(queue_wmask),
+      .re   (read_issue),
+      .raddr(order_head),
+      .rdata(queue_rdata)
+  );
 
   // Keep accepted events in arrival order
   assign order_push = verdict_valid && verdict_accept;
@@ -148,7 +161,7 @@ module thy_ingest_queue
   assign head_kcode = head_kcode_q;
 
   for (genvar channel = 0; channel < N_CH; channel++) begin : g_head
-    assign head_charge[channel] = row_data[channel/LANES][(channel%LANES)*CHARGE_W+:CHARGE_W];
+    assign head_charge[channel] = queue_rdata[channel*CHARGE_W+:CHARGE_W];
   end
 
   // Track the taken event until it launches

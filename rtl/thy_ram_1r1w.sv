@@ -1,4 +1,4 @@
-// Two-port RAM wrapper, one read and one write port
+// Two-port RAM wrapper, one read and one write port with a bit write mask
 
 module thy_ram_1r1w #(
     parameter int unsigned WIDTH = 32,
@@ -8,6 +8,7 @@ module thy_ram_1r1w #(
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] waddr,
     input  logic [        WIDTH-1:0] wdata,
+    input  logic [        WIDTH-1:0] wmask,
     input  logic                     re,
     input  logic [$clog2(DEPTH)-1:0] raddr,
     output logic [        WIDTH-1:0] rdata
@@ -25,10 +26,10 @@ module thy_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] read_q;
 
-    // Write port
+    // Write port, masked bits keep their value
     always_ff @(posedge clk) begin
       if (we) begin
-        mem[waddr] <= wdata;
+        mem[waddr] <= (mem[waddr] & ~wmask) | (wdata & wmask);
       end
     end
 
@@ -44,17 +45,26 @@ module thy_ram_1r1w #(
   end else begin : g_macro
     logic [       ROWS-1:0][COLS*TILE_W-1:0] row_out;
     logic [COLS*TILE_W-1:0]                  wide_wdata;
+    logic [COLS*TILE_W-1:0]                  wide_wmask;
     logic [      SEL_W-1:0]                  wsel;
     logic [      SEL_W-1:0]                  rsel;
     logic [      SEL_W-1:0]                  rsel_q;
+    logic [    TILE_AW-1:0]                  waddr_tile;
+    logic [    TILE_AW-1:0]                  raddr_tile;
 
     assign wide_wdata = (COLS * TILE_W)'(wdata);
+    assign wide_wmask = (COLS * TILE_W)'(wmask);
     if (ROWS > 1) begin : g_sel
       assign wsel = SEL_W'(waddr >> TILE_AW);
       assign rsel = SEL_W'(raddr >> TILE_AW);
+      assign waddr_tile = waddr[TILE_AW-1:0];
+      assign raddr_tile = raddr[TILE_AW-1:0];
     end else begin : g_nosel
+      // A shallow array uses the low rows of one tile row
       assign wsel = '0;
       assign rsel = '0;
+      assign waddr_tile = TILE_AW'(waddr);
+      assign raddr_tile = TILE_AW'(raddr);
     end
 
     // Tiles
@@ -63,12 +73,12 @@ module thy_ram_1r1w #(
         fakeregfile_128x64 u_rf (
             .wclk     (clk),
             .wen_in   (we && (wsel == SEL_W'(row))),
-            .waddr_in (waddr[TILE_AW-1:0]),
+            .waddr_in (waddr_tile),
             .wdata_in (wide_wdata[col*TILE_W+:TILE_W]),
-            .wmask_in ({TILE_W{1'b1}}),
+            .wmask_in (wide_wmask[col*TILE_W+:TILE_W]),
             .rclk     (clk),
             .ren_in   (re && (rsel == SEL_W'(row))),
-            .raddr_in (raddr[TILE_AW-1:0]),
+            .raddr_in (raddr_tile),
             .rdata_out(row_out[row][col*TILE_W+:TILE_W])
         );
       end
