@@ -89,7 +89,7 @@ synth:
 
 # Lay out every unit in the README's layout table, two runs at a time, outside CI
 PNR_WORK ?= $(abspath $(BUILD))/pnr
-PNR_RUNS := knn_default ctrl_default coarse_default time_default ref_default dist_small ingest_small
+PNR_RUNS := knn_default ctrl_default coarse_default time_default ref_default dist_small ingest_default norm_small
 
 .PHONY: $(addprefix pnr-,$(PNR_RUNS))
 
