@@ -80,10 +80,30 @@ module thy_tb;
   logic pready;
   logic pslverr;
 
+`ifdef THY_GLS
+  // Clock the netlist a little after the testbench. Verilator updates the cell
+  // flops as soon as their clock rises, so a monitor sampling on the same edge
+  // would see the new value. The reset follows later still, so the netlist
+  // sees it change in the same cycle as the RTL does.
+  localparam realtime GLS_CLOCK_SKEW = 0.1ns;
+  localparam realtime GLS_RESET_SKEW = 0.2ns;
+
+  logic dut_clk;
+  logic dut_rst_n;
+
+  assign #(GLS_CLOCK_SKEW) dut_clk   = clk;
+  assign #(GLS_RESET_SKEW) dut_rst_n = rst_n;
+`endif
+
   // Device under test
   thy_top u_dut (
+`ifdef THY_GLS
+      .clk          (dut_clk),
+      .rst_n        (dut_rst_n),
+`else
       .clk          (clk),
       .rst_n        (rst_n),
+`endif
       .s_axis_tvalid(s_axis_tvalid),
       .s_axis_tready(s_axis_tready),
       .s_axis_tdata (s_axis_tdata),

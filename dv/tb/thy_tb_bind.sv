@@ -1,7 +1,6 @@
 // Monitor binds
 
-// Leave the monitor out of gate-level builds. A flat netlist has no thy_knn
-// to bind to, and the bound checkers of rtl/chk are not compiled for it either.
+// Gate-level builds leave out this monitor and the bound checkers, which need the RTL hierarchy
 `ifndef THY_GLS
 
 // Connect the monitor signal by signal. Verilator refuses an interface port
