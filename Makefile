@@ -13,7 +13,7 @@ DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
 TARGETS := $(BUILD)/targets
 
-.PHONY: all lint test elab coverage formal mutants synth pnr clean
+.PHONY: all lint test elab coverage formal mutants synth pnr gls clean
 .PHONY: test-model test-unit test-top test-accuracy test-poisson
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -103,6 +103,11 @@ pnr:
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
 	  "$(DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/$*
+
+# Gate-level smoke test and reset check of the make synth netlist, outside CI
+gls:
+	@python3 dv/gls/run_gls.py --netlist $(SYNTH_WORK)/results/asap7/thy_top/base/1_2_yosys.v \
+	  --flow-home $(FLOW_HOME) --build $(abspath $(BUILD))/gls
 
 clean:
 	rm -rf $(BUILD)

@@ -24,7 +24,8 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
 - Frame checks (length, channel order, truncation) with resynchronization on
   every channel-0 beat, per-channel pedestal, Q1.15 gain, mask and saturation
   flags.
-- A 16-event queue that drops whole frames when full and counts every drop.
+- A 16-event queue in `fakeregfile_128x64` macros that drops whole frames
+  when full and counts every drop.
   The energy window is applied while a frame arrives, so rejected events never
   delay the next one.
 - Reciprocal by seed table and one Newton-Raphson step, u8 channels at 1/512
@@ -58,6 +59,7 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
 | `dv/unit/knn/` | unit testbench of the selector |
 | `dv/tests/cases/` | test cases with fixed seeds |
 | `dv/mutants/` | planted-fault table and its scripts |
+| `dv/gls/` | gate-level smoke test and reset check of the synthesized netlist |
 | `syn/` | OpenROAD flow configuration, SDC and the elaboration check |
 
 ## Running
@@ -72,14 +74,16 @@ make test
 `make test` runs the model self-checks, the register header check, the
 selector unit testbench, the top-level regression over the four builds and
 one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
-norm has the least time between events), and the two target jobs (accuracy
-and drop rate). `make lint` runs Verilator `-Wall`
+norm has the least time between events, and two long soak cases that mix
+every kind of traffic, error, reload and reset), and the two target jobs
+(accuracy and drop rate). `make lint` runs Verilator `-Wall`
 and slang on every shipped build, and `make elab` elaborates every build in
 Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage`, `make formal` and `make mutants` measure line and
 branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
 `bash .ci/run`, which calls all six and takes about 30 minutes on 8 cores.
-`make synth` and `make pnr` run outside CI.
+`make synth`, `make pnr` and `make gls` run outside CI, and `make gls` needs
+the netlist that `make synth` writes.
 
 The shipped builds are:
 
@@ -102,11 +106,15 @@ otherwise, by the make target named in the row.
 | Dropped events, 50,000 Poisson events at 1.2 million per second | under 0.1 %, counter exact | 0 of 50,000, every counter equal to the model | `make test` (`test-poisson`) |
 | Identical neighbor sets against a double-precision exhaustive kNN, k = 1, 2, 4, 8, 16 | at least 99 % | 96.0, 93.4, 90.8, 84.1, 72.9 % (missed) | `make test` (`test-accuracy`) |
 | RMS position difference, same blocks | under 0.1 mm | 0.41, 0.36, 0.39, 0.44, 0.29 mm (missed) | `make test` (`test-accuracy`) |
-| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +477.7 ps, TNS 0 (+533.6 ps before the normalization lanes were shared) | `make synth` |
-| Cells after synthesis, report total | | 235,907 with 36 macros among them (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`), down from 288,821 before the normalization lanes were shared | `make synth` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +127.7 ps, TNS 0, on the beat index from ingest to the skew lookup in time, which now also drives the queue's write mask (+477.7 ps with the queue in flops) | `make synth` |
+| Cells after synthesis, report total | | 169,548 with 48 macros among them (32 `fakeram7_256x256`, 4 `fakeram7_2048x39`, 12 `fakeregfile_128x64`), down from 235,907 with the queue in flops | `make synth` |
 | Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 100.00 % branches, 47 of 47 cover points hit | `make coverage` |
 | Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
 | Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
+| Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 4 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`). `thy_ingest` routes clean and misses BC hold by 7.4 ps, and `thy_norm`, `thy_time` and `thy_ref` do not finish (see the layout table) | `make pnr` |
+| Gate-level smoke test of the synthesized netlist, default build | passes | fails, see the known issues | `make gls` |
+| Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 169,548-cell netlist | `make gls` |
+| CI, clean clone, empty HOME | passes | passes in 36 min 25 s with two layouts running beside it: lint and elab at four builds, 55 of 55 regression runs, coverage 100.00 % / 100.00 %, 5 proofs, 30 planted faults judged | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
@@ -141,36 +149,50 @@ far past 40,000 cells. A unit with interface ports is wrapped by a thin
 flat-port module in `syn/pnr/`, and `syn/pnr/verdict.py` reads the flow's
 reports, times the routed design again at the WC and BC corners, and prints a
 verdict per run. Units under about 40,000 cells run at the default build, and
-larger ones at the small build. A run passes with every net routed, no router
-DRC violation and no negative setup or hold slack at either corner at 384 MHz.
-`make pnr` fails today, because only three of its seven runs pass (see the
+larger ones (`thy_dist` and `thy_norm`) at the small build. A run passes with
+every net routed, no router DRC violation and no negative setup or hold slack
+at either corner at 384 MHz. Every port has a minimum and a maximum delay (5 %
+and 30 % of the period), given against a virtual clock whose latency
+`syn/config.mk` sets per unit. It is 0 for every unit except `thy_ref`, where
+it is 1,200 ps, inside the clock insertion delay that unit's clock tree
+measured, because the neighbors that drive and read its ports sit on the same
+tree. `make pnr` fails today, because four of its eight runs pass (see the
 known issues). The figures below are worst slacks in picoseconds, with total
-negative slack 0 in every finished run.
+negative slack 0 in every run that passes.
 
 | Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
 | `thy_knn` | default | 9,561 / 10,764 | none | 0 | +322.0 / +43.1 | +1114.2 / +16.0 | pass |
 | `thy_ctrl` | default | 7,233 / 7,925 | none | 0 | +318.0 / +22.7 | +673.1 / +7.8 | pass |
 | `thy_coarse` | default | 1,409 / 2,316 | 2 `fakeram7_2048x39` | 0 | +1113.4 / +59.0 | +1502.6 / +3.6 | pass |
-| `thy_ref` | default | 31,485 | 32 `fakeram7_256x256` | | | | fails at clock-tree synthesis |
-| `thy_time` | default | 17,974 | 2 `fakeram7_2048x39` | | | | not finished |
-| `thy_dist` | small | 23,344 | none | | | | not finished |
-| `thy_ingest` | small | about 55,000 (estimate) | | | | | not run |
-| `thy_norm` | | | | | | | not run |
+| `thy_dist` | small | 23,344 / 25,399 | none | 0 | +313.6 / +56.5 | +804.2 / +3.9 | pass |
+| `thy_ingest` | default | 25,577 / 31,481 | 12 `fakeregfile_128x64` | 0 | +187.7 / +59.1 | +626.7 / -7.4 (TNS -22.4) | fails BC hold at 5 queue macro inputs |
+| `thy_norm` | small | 40,112 | none | | +520.4 / not timed (global routing) | | not finished, stopped in its first detailed-routing pass |
+| `thy_time` | default | 17,974 | 2 `fakeram7_2048x39` | | | | fails in detailed routing (twice stopped by the memory limit) |
+| `thy_ref` | default | 31,485 | 32 `fakeram7_256x256` | | | | fails at clock-tree synthesis (twice) |
 
 The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
 5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
-buffer limit.
+buffer limit. The `thy_knn`, `thy_ctrl`, `thy_coarse` and `thy_dist` runs were
+made before the port delays moved to the virtual clock. With its latency at 0
+the constraints are the same, and timing the routed `thy_knn`, `thy_ctrl` and
+`thy_coarse` again with the new SDC gave the same slacks.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `make pnr` fails | Three of seven unit runs pass. `thy_ref` fails at clock-tree synthesis: its 32 macros make a die of 488 x 488 um, the clock reaches the flops 1,100 ps (BC) to 1,463 ps (WC) after the ideal edge, and the port delays, which are referenced to the ideal edge, cannot absorb that. Hold fails by up to 1,382 ps on inputs, and after 1,527 hold buffers detailed placement failed. How port delays are referenced for a unit laid out alone (for example a virtual I/O clock with the unit's insertion delay) is not decided yet, and the whole top would meet the same question. `thy_time` and `thy_dist` had not finished routing, `thy_ingest` (about 55,000 cells even at the small build by the same hand-run hierarchical synthesis, because of its flop queue) and `thy_norm` after the lane change have not been laid out. |
-| `make gls` is not in place | The gate-level smoke test and the reset-from-X check of the synthesized netlist have not run to completion. |
-| Cell count well above the plan's estimate of 60,000 to 80,000 cells | The 64 distance lanes and the normalization unit dominate. Timing is met after synthesis, and area has no stated target. |
-| Synthesis takes about 20 minutes | With `-noabc` the final mapping receives about 256,000 raw gates. `make synth` is therefore outside CI. |
+| `thy_ref` layout fails at clock-tree synthesis | Two runs were made. With the port delays against the bare clock edge, the clock reached the flops 1,100 to 1,463 ps after the edge on the 488 x 488 um die of 32 macros, hold failed by up to 1,382 ps on inputs, and detailed placement failed after 1,527 hold buffers. With the ports against the virtual clock at 1,200 ps, 4,517 endpoints failed hold after the clock tree, the worst by 377.6 ps at a library macro's write-data input, and hold repair stopped at its buffer limit after 11,848 buffers with 144.7 ps still missing. The macro clock tree and the register tree differ by a few hundred picoseconds, and balancing them (clock-tree options or a floorplan with the macros closer together) was not tried. |
+| `thy_time` layout fails in detailed routing | Its 25 % square core (a 166.6 um tall table macro sets the size) spreads 17,974 cells over 36,770 um2 with 130 mm of wire, and detailed routing needed 13.8 GB. Two runs that took up the same global route were stopped by the out-of-memory killer while other jobs ran beside them, and the run that made that global route was stopped in its second optimization pass with 644 violations left, its best figure. A taller core at a higher utilization would shrink the die, but it has not been run. |
+| `thy_ingest` layout misses hold at the BC corner | Its one run routed every net with no DRC violation, but 5 paths from calibration flops into the write ports of the queue macros miss hold by up to 7.4 ps (TNS -22.4 ps) at BC. A larger hold repair margin for this unit alone has not been run. |
+| `thy_norm` layout not finished | Its one run at the small build passed clock-tree synthesis and global routing (WC setup slack +520.4 ps, TNS 0), and it was stopped in its first detailed-routing pass with 3,009 violations to free memory for CI, because the memory held by two detailed routes left too little. |
+| The gate-level smoke test fails, so no release is declared | `make gls` builds the netlist in Verilator in partitions under a testbench that is otherwise the RTL one. On the netlist of the RTL before the queue moved into macros, records left from cycle 355 instead of 264 and differed from the model, and the cause (the netlist, its partitioned build or the testbench around it) has not been found. The netlist of this RTL has not run the smoke test. The reset check passes on it. |
+| The layout wrappers are not lint-clean under Verilator `-Wall` | A unit alone leaves fields of its shared interfaces unused, and Verilator reports them at the interface declaration, where a wrapper cannot waive them. The wrappers are not part of `make lint`, and slang reads them without a warning. |
+| The model cannot predict a refused AXI burst outside load mode while frames arrive | It treats the ingest gate as unknown while any burst runs, so the soak cases add such bursts after the model has run and expect the results without them. The interface document says a refused burst changes nothing, and no run has shown otherwise. |
+| Two soak generations took about 700 s | Both ran with the generator's default of two BLAS threads on a loaded machine, and none did with one. The cause was not found. |
+| Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 169,548 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
+| Synthesis takes about 20 to 30 minutes | With `-noabc` the final mapping receives the raw gates of the whole block (26 minutes on a machine shared with two layouts). `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
 | Formal proof of the counter identity is split | The solver stalls on the 32-bit sum, so `make formal` proves each counter and the change of the in-flight count separately, and the identity itself is asserted in every simulation cycle. The coarse schedule proof is bounded at depth 44, which covers one first pass and the start of a re-centered pass. |
