@@ -18,15 +18,17 @@ HERE = Path(__file__).resolve().parent
 GENERATOR = REPO / "dv" / "model" / "gen_tests.py"
 TB_DIR = REPO / "dv" / "tb"
 HARNESS = HERE / "thy_gls_reset.v"
+FLOP_MODELS = HERE / "thy_gls_cells.v"
 MACRO_DIR = REPO / "dv" / "macros"
-DEFAULT_NETLIST = REPO / "build" / "synth" / "results" / "asap7" / "thy_top" / "base" / "1_2_yosys.v"
+SYNTH_RESULTS = REPO / "build" / "synth" / "results" / "asap7" / "thy_top" / "base"
+DEFAULT_NETLIST = SYNTH_RESULTS / "1_2_yosys.v"
 DEFAULT_PARAMS = "8,32,7,4"
 SMOKE = "smoke"
 CHECKS = ("smoke", "reset")
 HEARTBEAT = 300
 
-# Compile a partition as many small units, because one unit of a 100,000-cell
-# partition takes 3 GB in the C++ compiler
+# Split the C++ of a partition into many units, so two compiler jobs share it
+# and no single job grows large
 OUTPUT_GROUPS = 24
 
 # Warnings raised by the cell models, not by the testbench
@@ -61,16 +63,24 @@ def run_logged(command, log_path, label, timeout=None, cwd=None):
     with open(log_path, "w") as out:
         process = subprocess.Popen(command, stdout=out, stderr=subprocess.STDOUT, cwd=cwd,
                                    start_new_session=True)
-        while True:
-            try:
-                return process.wait(timeout=HEARTBEAT)
-            except subprocess.TimeoutExpired:
-                if timeout is not None and time.time() - start > timeout:
-                    # Stop the whole group, Verilator runs its children through make
-                    os.killpg(process.pid, signal.SIGKILL)
-                    process.wait()
-                    return None
-                log(f"{label}: still running after {elapsed(start)}")
+        try:
+            while True:
+                try:
+                    return process.wait(timeout=HEARTBEAT)
+                except subprocess.TimeoutExpired:
+                    if timeout is not None and time.time() - start > timeout:
+                        stop(process)
+                        return None
+                    log(f"{label}: still running after {elapsed(start)}")
+        except BaseException:
+            stop(process)
+            raise
+
+
+def stop(process):
+    # Stop the whole group, because Verilator and make start children of their own
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
 
 
 def digest(command, paths):
@@ -92,8 +102,9 @@ def defined_modules(paths):
 
 
 def check_inputs(netlist, flow_home):
-    """Return the cell and macro model files and the problems found with the inputs."""
+    """Return the cell and macro model files, the cell types used and the problems found."""
     problems = []
+    used = set()
     cell_dir = flow_home / "platforms" / "asap7" / "verilog" / "stdcell"
     cells = sorted(cell_dir.glob("*RVT*.v"))
     empty = cell_dir / "empty.v"
@@ -109,13 +120,13 @@ def check_inputs(netlist, flow_home):
     if not netlist.is_file() or netlist.stat().st_size == 0:
         problems.append(f"no netlist at {netlist}")
     if problems:
-        return cells, macros, problems
+        return cells, macros, used, problems
 
     # Find a model for every cell and macro the netlist instantiates
     try:
         parsed = split_netlist.Netlist(netlist)
     except ValueError as error:
-        return cells, macros, [f"cannot read {netlist}: {error}"]
+        return cells, macros, used, [f"cannot read {netlist}: {error}"]
     if parsed.name != "thy_top":
         problems.append(f"{netlist} holds {parsed.name}, not thy_top")
     used = {kind for kind, _, _, _ in parsed.instances} - {"assign"}
@@ -129,7 +140,19 @@ def check_inputs(netlist, flow_home):
         f"{' '.join(used_macros) if used_macros else 'none'}")
     log(f"gls: cell models {' '.join(path.name for path in cells)} in {cell_dir}")
     log(f"gls: macro models {' '.join(path.name for path in macros)}")
-    return cells, macros, problems
+    return cells, macros, used, problems
+
+
+def verilator_cells(cells, used):
+    """Swap the library's flop models for thy_gls_cells.v, return the files or a reason."""
+    sequential = [path for path in cells if "SEQ" in path.name]
+    flops = defined_modules([FLOP_MODELS])
+    missing = sorted((used & defined_modules(sequential)) - flops)
+    if missing:
+        return None, f"no Verilator model in {FLOP_MODELS.name} for {' '.join(missing)}"
+    log(f"smoke: {' '.join(sorted(used & flops))} from {FLOP_MODELS.name}, "
+        f"not from {' '.join(path.name for path in sequential)}")
+    return [path for path in cells if path not in sequential] + [FLOP_MODELS], None
 
 
 def split(args, netlist, cells, macros):
@@ -183,7 +206,7 @@ def verilate(command, obj, label, timeout):
 
 
 def build_partition(args, part, cells, macros):
-    """Verilate and compile one partition as a library, return (wrapper, library) or a reason."""
+    """Verilate and compile one partition as a library, return its wrapper, library and a reason."""
     name = part.stem
     obj = args.build / "obj" / name
     label = f"smoke: {name}"
@@ -228,12 +251,13 @@ def build_testbench(args, top, parts, cells, macros, params):
 
     obj = args.build / "obj" / "tb"
     binary = obj / "Vthy_tb"
-    defines = ["+define+THY_GLS"] + [f"+define+THY_{name}={value}" for name, value in params.items()]
+    defines = ["+define+THY_GLS"]
+    defines += [f"+define+THY_{name}={value}" for name, value in params.items()]
     sources = [REPO / "rtl" / "thy_pkg.sv", top, *wrappers]
     sources += [TB_DIR / name for name in run_tests.TB_FILES]
     # Every partition output looks to Verilator as if it depended on every
     # partition input, so the wiring between partitions reads as a loop. Let
-    # Verilator settle it by iteration, a true loop still stops the run.
+    # Verilator settle it by iteration. A true loop still stops the run.
     command = [
         "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-j", "2",
         "--x-initial", "unique", "--x-assign", "unique", "-Wno-UNOPTFLAT", "--autoflush",
@@ -274,9 +298,12 @@ def read_summary(text):
     return records, formula, snapshots
 
 
-def smoke(args, netlist, cells, macros):
+def smoke(args, netlist, cells, macros, used):
     """Run the smoke case on the netlist in the testbench, return a reason or None."""
     folder = args.build / "tests" / SMOKE
+    models, reason = verilator_cells(cells, used)
+    if reason:
+        return reason
 
     # Generate the smoke case with the model
     start = time.time()
@@ -291,7 +318,7 @@ def smoke(args, netlist, cells, macros):
     # Build the testbench around the netlist
     start = time.time()
     top, parts = split(args, netlist, cells, macros)
-    binary, reason = build_testbench(args, top, parts, cells, macros, params)
+    binary, reason = build_testbench(args, top, parts, models, macros, params)
     log(f"smoke: build took {elapsed(start)}")
     if reason:
         return reason
@@ -334,7 +361,7 @@ def smoke(args, netlist, cells, macros):
     return None
 
 
-def reset(args, netlist, cells, macros):
+def reset(args, netlist, cells, macros, used):
     """Run the reset harness from X in Icarus, return a reason or None."""
     work = args.build / "reset"
     work.mkdir(parents=True, exist_ok=True)
@@ -401,6 +428,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=14400, help="seconds per step")
     parser.add_argument("--checks", default=",".join(CHECKS), help="checks to run, comma separated")
     args = parser.parse_args()
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
     args.build = args.build.resolve()
     args.netlist = args.netlist.resolve()
     checks = [name for name in args.checks.split(",") if name]
@@ -410,7 +438,7 @@ def main():
 
     # A missing input fails every check
     start = time.time()
-    cells, macros, problems = check_inputs(args.netlist, args.flow_home)
+    cells, macros, used, problems = check_inputs(args.netlist, args.flow_home)
     verdicts = {}
     if problems:
         for problem in problems:
@@ -422,7 +450,7 @@ def main():
             start = time.time()
             step = smoke if name == "smoke" else reset
             try:
-                verdicts[name] = step(args, args.netlist, cells, macros)
+                verdicts[name] = step(args, args.netlist, cells, macros, used)
             except (OSError, ValueError) as error:
                 verdicts[name] = f"{type(error).__name__}: {error}"
             log(f"gls: {name} took {elapsed(start)}")

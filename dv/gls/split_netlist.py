@@ -77,18 +77,23 @@ class Netlist:
                 left, _, right = core[len("assign"):].partition("=")
                 if not right:
                     raise ValueError(f"unparsed assign: {core[:80]}")
-                whole = [net for net in nets_of(core[len("assign"):])
-                         if "[" not in net and self.port_width.get(net, ("", None))[1]]
-                if whole or ":" in core:
-                    raise ValueError(f"assign of a vector or a slice: {core[:80]}")
                 pins = [(ASSIGN_OUT, left), (ASSIGN_IN, right)]
-                self.instances.append(("assign", f"assign{len(self.instances)}", core, pins))
+                self.add("assign", f"assign{len(self.instances)}", core, pins)
             else:
-                kind, name = words[0], words[1]
                 pins = PIN.findall(core)
                 if not pins:
                     raise ValueError(f"unparsed statement: {core[:80]}")
-                self.instances.append((kind, name, core, pins))
+                self.add(words[0], words[1], core, pins)
+
+    def add(self, kind, name, text, pins):
+        # Every connection must be one bit, which the partitions route
+        for _, expression in pins:
+            plain = re.sub(r"\\\S+", "", expression)
+            whole = [net for net in nets_of(plain)
+                     if "[" not in net and self.port_width.get(net, ("", None))[1]]
+            if whole or ":" in plain:
+                raise ValueError(f"{name} connects a whole vector or a slice: {expression[:80]}")
+        self.instances.append((kind, name, text, pins))
 
 
 def label_units(netlist, outputs):
@@ -224,7 +229,8 @@ def split(netlist, outputs, max_cells, out_dir, clock, probe=None):
             local.update(cell_inputs[index])
         local.discard(clock)
         declarations = sorted({declare(net, netlist.port_width) for net in local})
-        lines = [f"// Partition {number} of {netlist.name}", "", f"module {module} (", f"    {clock}"]
+        lines = [f"// Partition {number} of {netlist.name}", "", f"module {module} (",
+                 f"    {clock}"]
         if part_in[number]:
             lines[-1] += ","
             lines.append("    part_in")
@@ -260,7 +266,8 @@ def split(netlist, outputs, max_cells, out_dir, clock, probe=None):
                 lines.append(f"  assign part{number}_in[{i}] = {net} ;")
             else:
                 origin = part_of[source]
-                lines.append(f"  assign part{number}_in[{i}] = part{origin}_out[{out_index[origin][net]}];")
+                slot = out_index[origin][net]
+                lines.append(f"  assign part{number}_in[{i}] = part{origin}_out[{slot}];")
     for net in sorted(outputs_top):
         source = driver.get(net)
         if source is not None:

@@ -81,10 +81,10 @@ module thy_tb;
   logic pslverr;
 
 `ifdef THY_GLS
-  // Clock the netlist a little after the testbench. Verilator updates the cell
-  // flops as soon as their clock rises, so a monitor sampling on the same edge
-  // would see the new value. The reset follows later still, so the netlist
-  // sees it change in the same cycle as the RTL does.
+  // Clock the netlist a little after the testbench, so the monitors read the
+  // netlist outputs of the cycle before whatever order Verilator evaluates the
+  // cells in. The reset follows later still, so the netlist sees it change in
+  // the same cycle as the RTL does.
   localparam realtime GLS_CLOCK_SKEW = 0.1ns;
   localparam realtime GLS_RESET_SKEW = 0.2ns;
 

@@ -112,7 +112,7 @@ otherwise, by the make target named in the row.
 | Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
 | Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 4 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`). `thy_ingest` routes clean and misses BC hold by 7.4 ps, and `thy_norm`, `thy_time` and `thy_ref` do not finish (see the layout table) | `make pnr` |
-| Gate-level smoke test of the synthesized netlist, default build | passes | fails, see the known issues | `make gls` |
+| Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 169,548-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 169,548-cell netlist | `make gls` |
 | CI, clean clone, empty HOME | passes | passes in 36 min 25 s with two layouts running beside it: lint and elab at four builds, 55 of 55 regression runs, coverage 100.00 % / 100.00 %, 5 proofs, 30 planted faults judged | `bash .ci/run` |
 
@@ -187,7 +187,6 @@ the constraints are the same, and timing the routed `thy_knn`, `thy_ctrl` and
 | `thy_time` layout fails in detailed routing | Its 25 % square core (a 166.6 um tall table macro sets the size) spreads 17,974 cells over 36,770 um2 with 130 mm of wire, and detailed routing needed 13.8 GB. Two runs that took up the same global route were stopped by the out-of-memory killer while other jobs ran beside them, and the run that made that global route was stopped in its second optimization pass with 644 violations left, its best figure. A taller core at a higher utilization would shrink the die, but it has not been run. |
 | `thy_ingest` layout misses hold at the BC corner | Its one run routed every net with no DRC violation, but 5 paths from calibration flops into the write ports of the queue macros miss hold by up to 7.4 ps (TNS -22.4 ps) at BC. A larger hold repair margin for this unit alone has not been run. |
 | `thy_norm` layout not finished | Its one run at the small build passed clock-tree synthesis and global routing (WC setup slack +520.4 ps, TNS 0), and it was stopped in its first detailed-routing pass with 3,009 violations to free memory for CI, because the memory held by two detailed routes left too little. |
-| The gate-level smoke test fails, so no release is declared | `make gls` builds the netlist in Verilator in partitions under a testbench that is otherwise the RTL one. On the netlist of the RTL before the queue moved into macros, records left from cycle 355 instead of 264 and differed from the model, and the cause (the netlist, its partitioned build or the testbench around it) has not been found. The netlist of this RTL has not run the smoke test. The reset check passes on it. |
 | The layout wrappers are not lint-clean under Verilator `-Wall` | A unit alone leaves fields of its shared interfaces unused, and Verilator reports them at the interface declaration, where a wrapper cannot waive them. The wrappers are not part of `make lint`, and slang reads them without a warning. |
 | The model cannot predict a refused AXI burst outside load mode while frames arrive | It treats the ingest gate as unknown while any burst runs, so the soak cases add such bursts after the model has run and expect the results without them. The interface document says a refused burst changes nothing, and no run has shown otherwise. |
 | Two soak generations took about 700 s | Both ran with the generator's default of two BLAS threads on a loaded machine, and none did with one. The cause was not found. |
