@@ -15,12 +15,14 @@ TARGETS := $(BUILD)/targets
 
 .PHONY: all lint test elab coverage formal mutants synth pnr gls clean
 .PHONY: test-model test-unit test-top test-accuracy test-poisson
-.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-,$(BUILDS)) lint-wrappers $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
-# Lint every shipped build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint every shipped build, and the layout wrappers at the builds they are laid out at
+WRAPPERS := $(basename $(notdir $(wildcard syn/pnr/thy_*_flat.sv)))
+
+lint: $(addprefix lint-,$(BUILDS)) lint-wrappers
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
@@ -28,6 +30,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: slang $*"
 	@slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$*)) -f rtl/thy.f $(MACROS) --top thy_top
 	@echo "lint: PASS $*"
+
+lint-wrappers:
+	@set -e; $(foreach build,default small,$(foreach top,$(WRAPPERS), \
+	  echo "lint: $(top) $(build)"; \
+	  verilator --lint-only -Wall lint/verilator.vlt syn/pnr/wrappers.vlt $(addprefix +define+,$(DEFS_$(build))) \
+	    -f rtl/thy.f $(MACROS) syn/pnr/$(top).sv --top-module $(top); \
+	  slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$(build))) -f rtl/thy.f $(MACROS) syn/pnr/$(top).sv --top $(top);))
+	@echo "lint: PASS wrappers"
 
 # Elaborate every shipped build in Yosys
 elab: $(addprefix elab-,$(BUILDS))

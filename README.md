@@ -77,7 +77,8 @@ one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
 norm has the least time between events, and two long soak cases that mix
 every kind of traffic, error, reload and reset), and the two target jobs
 (accuracy and drop rate). `make lint` runs Verilator `-Wall`
-and slang on every shipped build, and `make elab` elaborates every build in
+and slang on every shipped build and on the layout wrappers of `syn/pnr/` at
+the default and small builds, and `make elab` elaborates every build in
 Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage`, `make formal` and `make mutants` measure line and
 branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
@@ -187,7 +188,6 @@ the constraints are the same, and timing the routed `thy_knn`, `thy_ctrl` and
 | `thy_time` layout fails in detailed routing | Its 25 % square core (a 166.6 um tall table macro sets the size) spreads 17,974 cells over 36,770 um2 with 130 mm of wire, and detailed routing needed 13.8 GB. Two runs that took up the same global route were stopped by the out-of-memory killer while other jobs ran beside them, and the run that made that global route was stopped in its second optimization pass with 644 violations left, its best figure. A taller core at a higher utilization would shrink the die, but it has not been run. |
 | `thy_ingest` layout misses hold at the BC corner | Its one run routed every net with no DRC violation, but 5 paths from calibration flops into the write ports of the queue macros miss hold by up to 7.4 ps (TNS -22.4 ps) at BC. A larger hold repair margin for this unit alone has not been run. |
 | `thy_norm` layout not finished | Its one run at the small build passed clock-tree synthesis and global routing (WC setup slack +520.4 ps, TNS 0), and it was stopped in its first detailed-routing pass with 3,009 violations to free memory for CI, because the memory held by two detailed routes left too little. |
-| The layout wrappers are not lint-clean under Verilator `-Wall` | A unit alone leaves fields of its shared interfaces unused, and Verilator reports them at the interface declaration, where a wrapper cannot waive them. The wrappers are not part of `make lint`, and slang reads them without a warning. |
 | The model cannot predict a refused AXI burst outside load mode while frames arrive | It treats the ingest gate as unknown while any burst runs, so the soak cases add such bursts after the model has run and expect the results without them. The interface document says a refused burst changes nothing, and no run has shown otherwise. |
 | Two soak generations took about 700 s | Both ran with the generator's default of two BLAS threads on a loaded machine, and none did with one. The cause was not found. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 169,548 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
