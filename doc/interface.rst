@@ -27,7 +27,7 @@ Event input (AXI4-Stream slave)
 Signal                Dir   Width Description
 ===================== ===== ===== ==========================================
 ``s_axis_tvalid``     in    1
-``s_axis_tready``     out   1     high in every cycle outside reset
+``s_axis_tready``     out   1     high from the second cycle after reset
 ``s_axis_tdata``      in    128   four channels per beat
 ``s_axis_tuser``      in    12    hit bits and channel number
 ``s_axis_tlast``      in    1     last beat of a frame
@@ -86,7 +86,8 @@ Signal      Dir   Width Description
 ``pstrb``   in    4     byte strobes for writes
 ``pprot``   in    3     ignored
 ``prdata``  out   32
-``pready``  out   1     high in every cycle outside reset, no wait states
+``pready``  out   1     high from the second cycle after reset, no wait
+                        states
 ``pslverr`` out   1     set for an unmapped address
 =========== ===== ===== ====================================================
 
@@ -168,8 +169,12 @@ Offset      Name                   Access Fields
 =========== ====================== ====== ====================================
 
 Reset values are 0, except ``CFG_E_HIGH`` which resets to 0xFFFFF.
+``ID`` reads the ASCII characters ``THY1`` at every build and carries no
+release number, so software tells builds apart by ``PARAM``.
 
-``APPLY`` and ``SNAPSHOT`` act when written with 1 and always read 0.
+``APPLY`` and ``SNAPSHOT`` act when written with 1 and always read 0. Every
+write to ``CTRL`` also writes ``ENABLE`` and ``LOAD_REQ``, so a write that
+sets ``APPLY`` or ``SNAPSHOT`` must carry their current values.
 ``ENABLE``, ``KCODE``, ``E_LOW`` and ``E_HIGH`` are shadow copies. A write of
 ``APPLY`` copies every shadow into the active set, including a shadow written
 by the same access. A ``KCODE`` write of 5, 6 or 7 stores 4, so k is
@@ -177,9 +182,11 @@ by the same access. A ``KCODE`` write of 5, 6 or 7 stores 4, so k is
 
 ``LEVEL`` is the number of queue slots in use and ``CREDITS`` the number of
 output credits in use. ``IDLE`` is 1 when both are 0. ``ENABLED`` is the
-active ``ENABLE``. ``LOAD_GATE`` is ``LOAD_REQ`` or an accepted burst still in
-progress on the load port. A refused burst never sets the gate, so a stray
-access outside load mode costs no frames.
+active ``ENABLE``. ``LOAD_GATE`` is ``LOAD_REQ`` or a burst on the load port
+that was taken while ``LOAD_READY`` was 1, from the cycle after its AW or AR
+is taken until its last response, whether the burst was accepted or refused
+for its form or address. A burst taken while ``LOAD_READY`` was 0 never sets
+the gate, so a stray access outside load mode costs no frames.
 
 A register read returns the value at the start of its access cycle.
 
@@ -254,9 +261,11 @@ byte by byte in every table, so a byte whose strobe is 0 keeps its value.
 Bursts
 ~~~~~~
 
-The port handles one burst at a time, reads and writes alike. Each burst is
-accepted or refused as a whole in the cycle its AW or AR is taken. A burst is
-refused when any of these holds:
+The port handles one burst at a time, reads and writes alike. While it is
+idle, ``awready`` and ``arready`` are both high. When an AW and an AR are
+offered in the same cycle both are taken, and the read runs after the write's
+B response. Each burst is accepted or refused as a whole in the cycle its AW
+or AR is taken. A burst is refused when any of these holds:
 
 * ``LOAD_READY`` was 0 in that cycle;
 * the burst type is not INCR or the size is not 8 bytes;
@@ -276,10 +285,16 @@ Requests that meet
 ============================================ ================================
 Case                                         Outcome
 ============================================ ================================
-AW and AR offered in the same cycle          the write burst is taken first
+AW and AR offered in the same cycle          both taken, the write burst runs
+                                             first
 APB write of a shadow and ``APPLY`` together  the new shadow value is applied
-``LOAD_REQ`` cleared during a burst          the burst completes, then the
-                                             gate falls
+``LOAD_REQ`` cleared during a burst taken    the burst completes, then the
+while ``LOAD_READY`` was 1                   gate falls
+``LOAD_REQ`` cleared during a burst taken    the gate falls at once
+while ``LOAD_READY`` was 0
+AW or AR taken in the cycle after the last   accepted, because ``LOAD_READY``
+response of a burst that outlived            falls one cycle after the gate
+``LOAD_REQ``
 AW taken one cycle before ``LOAD_READY``     refused whole
 rises
 Slot released by launch or reject in the     not free for a first beat in

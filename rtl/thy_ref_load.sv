@@ -90,6 +90,13 @@ module thy_ref_load
   logic                    ar_take;
   logic                    write_q;
   logic                    ready_q;
+  logic                    read_held_q;
+  logic                    read_ready_q;
+  logic   [  AXI_ID_W-1:0] read_id_q;
+  logic   [AXI_ADDR_W-1:0] read_addr_q;
+  logic   [           7:0] read_len_q;
+  logic   [           1:0] read_burst_q;
+  logic   [           2:0] read_size_q;
   logic                    accept_q;
   area_e                   area_q;
   logic   [  AXI_ID_W-1:0] id_q;
@@ -135,9 +142,12 @@ module thy_ref_load
     end
   end
 
-  // Take a write ahead of a read offered in the same cycle
-  assign s_axi_awready = rst_n && port_up && (state == ST_IDLE);
-  assign s_axi_arready = rst_n && port_up && (state == ST_IDLE) && !s_axi_awvalid;
+  // Offer both address channels whenever idle
+  // A read taken with a write waits in its own registers and runs after the
+  // write's response. The ready outputs must not depend on the other channel's
+  // valid, because AXI allows no combinational path from input to output.
+  assign s_axi_awready = rst_n && port_up && (state == ST_IDLE) && !read_held_q;
+  assign s_axi_arready = rst_n && port_up && (state == ST_IDLE) && !read_held_q;
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
 
@@ -213,7 +223,11 @@ module thy_ref_load
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (aw_take || ar_take) begin
+          if (read_held_q) begin
+            write_q <= 1'b0;
+            ready_q <= read_ready_q;
+            state   <= ST_DECODE;
+          end else if (aw_take || ar_take) begin
             write_q <= aw_take;
             ready_q <= load.load_ready;
             state   <= ST_DECODE;
@@ -271,6 +285,29 @@ module thy_ref_load
     end
   end
 
+  // Read held behind a write taken in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_held_q  <= 1'b0;
+      read_ready_q <= 1'b0;
+      read_id_q    <= '0;
+      read_addr_q  <= '0;
+      read_len_q   <= '0;
+      read_burst_q <= '0;
+      read_size_q  <= '0;
+    end else if (aw_take && ar_take) begin
+      read_held_q  <= 1'b1;
+      read_ready_q <= load.load_ready;
+      read_id_q    <= s_axi_arid;
+      read_addr_q  <= s_axi_araddr;
+      read_len_q   <= s_axi_arlen;
+      read_burst_q <= s_axi_arburst;
+      read_size_q  <= s_axi_arsize;
+    end else if (state == ST_IDLE) begin
+      read_held_q <= 1'b0;
+    end
+  end
+
   // Request fields and beat count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -279,6 +316,12 @@ module thy_ref_load
       beats_left <= '0;
       burst_q    <= '0;
       size_q     <= '0;
+    end else if (read_held_q && (state == ST_IDLE)) begin
+      id_q       <= read_id_q;
+      addr_q     <= read_addr_q;
+      beats_left <= read_len_q;
+      burst_q    <= read_burst_q;
+      size_q     <= read_size_q;
     end else if (aw_take) begin
       id_q       <= s_axi_awid;
       addr_q     <= s_axi_awaddr;
@@ -353,9 +396,8 @@ module thy_ref_load
   assign s_axi_rresp = accept_q ? RESP_OKAY : RESP_SLVERR;
   assign s_axi_rlast = last_beat;
 
-  // Hold the load gate open from the take of a burst until its last response
-  assign load.port_busy = ((aw_take || ar_take) && load.load_ready)
-      || ((state != ST_IDLE) && ready_q);
+  // Hold the load gate from the cycle after a burst is taken until its last response
+  assign load.port_busy = ((state != ST_IDLE) && ready_q) || (read_held_q && read_ready_q);
 
   // Library access
   assign access = (state == ST_READ) || (state == ST_WRITE);

@@ -995,9 +995,10 @@ module thy_tb;
         axi_command(base + command.cycle, command, write_taken);
         axi_command(base + other.cycle, other, read_taken);
       join
-      if (write_taken < 0 || read_taken < 0 || read_taken <= write_taken)
+      // Both are taken at once, the bound checker of thy_ref holds the read behind the write
+      if (write_taken < 0 || read_taken < 0 || read_taken != write_taken)
         fail($sformatf(
-             "%s: AW taken in cycle %0d, AR in cycle %0d, the write must be taken first",
+             "%s: AW taken in cycle %0d, AR in cycle %0d, both must be taken together",
              command.where,
              stim_cycle(
                  write_taken

@@ -39,7 +39,9 @@ module thy_ref_chk
     input logic                      s_axi_rvalid,
     input logic                      s_axi_rready,
     input logic                      load_ready,
-    input logic                      port_busy
+    input logic                      port_busy,
+    input logic                      lib_en,
+    input logic                      search_valid
 );
 
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -56,6 +58,10 @@ module thy_ref_chk
   logic [         7:0] open_len;
   logic [AXI_ID_W-1:0] open_id;
   logic [         8:0] beats;
+  logic                held;
+  logic                held_ready;
+  logic [         7:0] held_len;
+  logic [AXI_ID_W-1:0] held_id;
 
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign w_take  = s_axi_wvalid && s_axi_wready;
@@ -88,6 +94,12 @@ module thy_ref_chk
       open_len   <= aw_take ? s_axi_awlen : s_axi_arlen;
       open_id    <= aw_take ? s_axi_awid : s_axi_arid;
       beats      <= '0;
+    end else if (b_take && held) begin
+      open_write <= 1'b0;
+      open_ready <= held_ready;
+      open_len   <= held_len;
+      open_id    <= held_id;
+      beats      <= '0;
     end else begin
       if (w_take || r_take) begin
         beats <= beats + 9'd1;
@@ -95,6 +107,23 @@ module thy_ref_chk
       if (b_take || (r_take && s_axi_rlast)) begin
         open <= 1'b0;
       end
+    end
+  end
+
+  // Track a read taken together with a write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held       <= 1'b0;
+      held_ready <= 1'b0;
+      held_len   <= '0;
+      held_id    <= '0;
+    end else if (aw_take && ar_take) begin
+      held       <= 1'b1;
+      held_ready <= load_ready;
+      held_len   <= s_axi_arlen;
+      held_id    <= s_axi_arid;
+    end else if (b_take) begin
+      held <= 1'b0;
     end
   end
 
@@ -152,12 +181,15 @@ module thy_ref_chk
       {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
-  // One burst at a time, write first
+  // One burst at a time, a read taken with a write runs after it
   a_one_burst :
   assert property (@(posedge clk) disable iff (!rst_n) open |-> !aw_take && !ar_take);
 
-  a_write_first :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awvalid |-> !ar_take);
+  a_ready_together :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axi_awready == s_axi_arready);
+
+  a_held_behind_write :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> open && open_write);
 
   // Beat counts and response order
   a_w_in_burst :
@@ -186,11 +218,15 @@ module thy_ref_chk
   // Load gate request
   a_busy_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ((aw_take || ar_take) && load_ready) || (open && open_ready) |-> port_busy);
+    (open && open_ready) || (held && held_ready) |-> port_busy);
 
   a_busy_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !((aw_take || ar_take) && load_ready) && !(open && open_ready) |-> !port_busy);
+    !(open && open_ready) && !(held && held_ready) |-> !port_busy);
+
+  // Library port left to the search outside load mode
+  a_lib_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(lib_en && search_valid));
 
 endmodule
 
@@ -231,5 +267,7 @@ bind thy_ref thy_ref_chk u_chk (
     .s_axi_rvalid (s_axi_rvalid),
     .s_axi_rready (s_axi_rready),
     .load_ready   (load.load_ready),
-    .port_busy    (load.port_busy)
+    .port_busy    (load.port_busy),
+    .lib_en       (lib_en),
+    .search_valid (search_valid_q)
 );
