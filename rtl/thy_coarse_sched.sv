@@ -269,26 +269,35 @@ module thy_coarse_sched
     if (!rst_n) begin
       valid_q <= 1'b0;
       next_valid_q <= 1'b0;
+      tag_q <= '0;
+      row_last_q <= '0;
+      col_first_q <= '0;
+      col_last_q <= '0;
+      jump_q <= '0;
+      next_row_last_q <= '0;
+      next_col_first_q <= '0;
+      next_col_last_q <= '0;
+      next_jump_q <= '0;
+      switch_jump_q <= '0;
+      first_x_q <= '0;
+      first_y_q <= '0;
     end else begin
       valid_q <= valid_d;
       next_valid_q <= next_valid_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_q <= tag_d;
-    row_last_q <= row_last_d;
-    col_first_q <= col_first_d;
-    col_last_q <= col_last_d;
-    jump_q <= jump_d;
-    next_row_last_q <= next_row_last_d;
-    next_col_first_q <= next_col_first_d;
-    next_col_last_q <= next_col_last_d;
-    next_jump_q <= next_jump_d;
-    switch_jump_q <= switch_jump_d;
-    if (start) begin
-      first_x_q <= start_x;
-      first_y_q <= start_y;
+      tag_q <= tag_d;
+      row_last_q <= row_last_d;
+      col_first_q <= col_first_d;
+      col_last_q <= col_last_d;
+      jump_q <= jump_d;
+      next_row_last_q <= next_row_last_d;
+      next_col_first_q <= next_col_first_d;
+      next_col_last_q <= next_col_last_d;
+      next_jump_q <= next_jump_d;
+      switch_jump_q <= switch_jump_d;
+      if (start) begin
+        first_x_q <= start_x;
+        first_y_q <= start_y;
+      end
     end
   end
 

@@ -147,8 +147,15 @@ module thy_ingest_queue
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_slot_q <= '0;
+    end else if (read_issue) begin
+      head_slot_q <= order_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (read_issue) begin
-      head_slot_q   <= order_head;
       head_energy_q <= energy_slot[order_head];
       head_sat_q    <= sat_slot[order_head];
       head_kcode_q  <= kcode_slot[order_head];
@@ -174,7 +181,9 @@ module thy_ingest_queue
   end
 
   always_ff @(posedge clk) begin
-    if (order_pop) begin
+    if (!rst_n) begin
+      taken_slot_q <= '0;
+    end else if (order_pop) begin
       taken_slot_q <= head_slot_q;
     end
   end

@@ -70,8 +70,15 @@ module thy_knn
   end
 
   always_ff @(posedge clk) begin
-    if (cand.valid && cand.tag.last_pass) begin
+    if (!rst_n) begin
+      end_pass <= 1'b0;
+    end else if (cand.valid && cand.tag.last_pass) begin
       end_pass <= cand.tag.pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand.valid && cand.tag.last_pass) begin
       end_origin_x <= cand.tag.origin_x;
       end_origin_y <= cand.tag.origin_y;
     end
