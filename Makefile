@@ -10,6 +10,7 @@ DEFS_small := THY_CH_SIDE=6 THY_GRID=16 THY_WIN=5 THY_DOI_BINS=1
 DEFS_large := THY_CH_SIDE=12 THY_GRID=48 THY_WIN=9 THY_DOI_BINS=4
 DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
 
+CHECKERS := $(sort $(wildcard rtl/chk/*.sv))
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
 TARGETS := $(BUILD)/targets
 
@@ -26,9 +27,9 @@ lint: $(addprefix lint-,$(BUILDS)) lint-wrappers
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
-	@verilator --lint-only -Wall lint/verilator.vlt $(addprefix +define+,$(DEFS_$*)) -f rtl/thy.f $(MACROS) --top-module thy_top
+	@verilator --lint-only -Wall lint/verilator.vlt $(addprefix +define+,$(DEFS_$*)) -f rtl/thy.f $(CHECKERS) $(MACROS) --top-module thy_top
 	@echo "lint: slang $*"
-	@slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$*)) -f rtl/thy.f $(MACROS) --top thy_top
+	@slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$*)) -f rtl/thy.f $(CHECKERS) $(MACROS) --top thy_top
 	@echo "lint: PASS $*"
 
 lint-wrappers:

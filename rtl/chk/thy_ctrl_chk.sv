@@ -17,7 +17,9 @@ module thy_ctrl_chk
     input logic                               m_axis_tready,
     input logic [           AXIS_W-1:0]       m_axis_tdata,
     input logic                               m_axis_tlast,
+    /* verilator lint_off UNUSEDSIGNAL */  // The re-centered count stands outside the counter identity.
     input logic [         COUNTERS-2:0][31:0] counter,
+    // verilator lint_on UNUSEDSIGNAL
     input logic [          LEVEL_W-1:0]       level,
     input logic [$clog2(CREDITS+1)-1:0]       credits_used,
     input logic                               launch_valid,

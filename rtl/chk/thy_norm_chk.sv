@@ -136,4 +136,14 @@ module thy_norm_chk
 
 endmodule
 
-bind thy_norm thy_norm_chk u_chk (.*);
+bind thy_norm thy_norm_chk u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .beat       (beat),
+    .verdict    (verdict),
+    .head       (head),
+    .query      (query),
+    .prep       (prep),
+    .step       (step),
+    .group_write(group_write)
+);
