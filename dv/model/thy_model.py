@@ -686,8 +686,11 @@ class Block:
         self.apb_free = 0
         self.axi_known_busy = -1
         self.axi_busy_until = -1
-        self.axi_may_gate = False
+        self.axi_holds_gate = False
         self.axi_pair_until = -1
+        self.axi_bursts = []
+        self.axi_retry = None
+        self.unwritten = set()
         self.frames = []
         self.records = []
         self.results = []
@@ -715,7 +718,8 @@ class Block:
 
     def drained(self, t):
         return (not self.beat_queue and self.apb_current is None and not self.apb_queue
-                and not self.axi_queue and t > self.axi_busy_until and not self.schedule
+                and not self.axi_queue and self.axi_retry is None and t > self.axi_busy_until
+                and not self.schedule
                 and not self.order and self.pending == 0 and not self.fifo
                 and (self.held is None or self.held.launch is not None))
 
@@ -732,7 +736,9 @@ class Block:
             due.append(self.apb_access)
         elif self.apb_queue:
             due.append(max(self.apb_queue[0].cycle, self.apb_free))
-        if self.axi_queue:
+        if self.axi_retry is not None:
+            due.append(self.axi_retry[0])
+        elif self.axi_queue:
             due.append(self.axi_queue[0].cycle)
         if self.sink_changes:
             due.append(self.sink_changes[0].cycle)
@@ -766,11 +772,13 @@ class Block:
     def gate(self, t):
         if self.shadow["load_req"]:
             return True
-        if t <= self.axi_known_busy and not self.axi_may_gate:
+
+        # A burst taken while LOAD_READY is set holds the gate to its end, accepted or not
+        if not self.axi_holds_gate or t > self.axi_busy_until:
+            return False
+        if t <= self.axi_known_busy:
             return True
-        if t <= self.axi_busy_until:
-            return None
-        return False
+        return None
 
     def later(self, cycle, action, event):
         heapq.heappush(self.schedule, (cycle, next(self.sequence), action, event))
@@ -798,7 +806,15 @@ class Block:
         self.claims = self.releases = self.launches = self.returns = self.writes = 0
         if self.quiet(t):
             self.moved = True
-            self.apb_setup(t)
+
+            # Restart an APB transfer that meets rst_n low, as the testbench does
+            release = min(start + length for start, length in self.resets
+                          if start <= t <= start + length)
+            if t < release:
+                if self.apb_queue and self.apb_queue[0].cycle <= t and t >= self.apb_free:
+                    self.apb_free = release + 1
+            else:
+                self.apb_setup(t)
             self.load_ready = False
             self.credits_before = credits_start
             self.gate_before = gate
@@ -844,10 +860,24 @@ class Block:
             self.moved = True
 
     def reset(self, t):
+        length = max(length for start, length in self.resets if start == t)
         if self.apb_current is not None:
-            raise StimulusError(f"APB transfer in progress at the reset in cycle {t}")
+            self.apb_queue.appendleft(self.apb_current)
+            self.apb_current = None
+            self.apb_free = t + length + 1
+
+        # Re-offer a burst cut by reset from the second cycle after it, as the testbench does
+        cut = []
         if t <= self.axi_busy_until:
-            raise StimulusError(f"AXI burst may be in progress at the reset in cycle {t}")
+            if t > self.axi_known_busy:
+                raise StimulusError(f"AXI burst may or may not have ended at the reset in cycle {t}")
+            cut = self.axi_bursts
+        if self.shadow["load_req"] or any(command.note == "accepted" for command in cut):
+            self.unwritten = {address for address, _, _ in self.tables.load_lines()}
+        for command in cut:
+            command.args[5], command.args[6] = command.original
+        self.axi_retry = (t + length + 1, cut) if cut else None
+        self.axi_known_busy = self.axi_busy_until = self.axi_pair_until = -1
         for event in self.frames:
             if event.outcome in LIVE and event.leave is None:
                 event.outcome = "lost in reset"
@@ -951,29 +981,35 @@ class Block:
         self.apb_free = t + 1
 
     def axi_step(self, t, load_ready):
-        if not self.axi_queue or self.axi_queue[0].cycle > t:
+        if self.axi_retry is not None:
+            if t < self.axi_retry[0]:
+                return
+            bursts = self.axi_retry[1]
+            self.axi_retry = None
+        elif not self.axi_queue or self.axi_queue[0].cycle > t:
             return
-        bursts = [self.axi_queue.popleft()]
+        else:
+            bursts = [self.axi_queue.popleft()]
         if t <= self.axi_busy_until:
             raise StimulusError(f"AXI burst in cycle {t} may meet the previous burst")
         if load_ready is None:
             raise StimulusError(f"AXI burst in cycle {t} while LOAD_READY is unknown")
 
-        # AW and AR offered together, the write burst is taken first
-        if self.axi_queue and self.axi_queue[0].cycle == bursts[0].cycle:
+        # AW and AR offered together are both taken, and the write runs first
+        if len(bursts) == 1 and bursts[0].done is None and self.axi_queue \
+                and self.axi_queue[0].cycle == bursts[0].cycle:
             bursts.append(self.axi_queue.popleft())
             bursts.sort(key=lambda command: command.kind != "AXIW")
             if [command.kind for command in bursts] != ["AXIW", "AXIR"]:
                 raise StimulusError(f"AXI bursts in cycle {t} are not one write and one read")
-            if load_ready != bool(self.shadow["load_req"]):
-                raise StimulusError(f"LOAD_READY may change before the read of cycle {t}")
 
-        refused_all = True
         known = t
         until = t
+        self.axi_bursts = bursts
         for command in bursts:
-            refused = self.axi_burst(t, command, load_ready)
-            refused_all = refused_all and bool(refused)
+            if not hasattr(command, "original"):
+                command.original = (command.args[5], command.args[6])
+            self.axi_burst(t, command, load_ready)
             length = command.args[2]
             known += length + 1
             until += AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
@@ -981,7 +1017,7 @@ class Block:
         # Keep the window in which the burst may end
         self.axi_known_busy = known - 1 + AXI_MIN_EXTRA
         self.axi_busy_until = until
-        self.axi_may_gate = refused_all and not self.shadow["load_req"]
+        self.axi_holds_gate = bool(load_ready)
         self.axi_pair_until = until if len(bursts) > 1 else -1
 
     def axi_burst(self, t, command, load_ready):
@@ -1003,7 +1039,12 @@ class Block:
             if not refused:
                 for beat, (data, strobe) in enumerate(zip(command.args[6], strobes)):
                     self.tables.write_word(address + 8 * beat, data, strobe)
+                    if strobe == 0xFF:
+                        self.unwritten.discard(address + 8 * beat)
         elif command.args[6] == AUTO:
+            if not refused and any(address + 8 * beat in self.unwritten
+                                   for beat in range(length + 1)):
+                raise StimulusError(f"AXI read in cycle {t} of table words left undefined by reset")
             command.args[6] = [0 if refused else self.tables.read_word(address + 8 * beat)
                                for beat in range(length + 1)]
         command.done = t
@@ -1126,6 +1167,9 @@ class Block:
         self.launches += 1
 
         # Search and time with the tables of this cycle
+        if self.unwritten:
+            raise StimulusError(f"frame {event.number} launched while {len(self.unwritten)} "
+                                f"table words are undefined after a reset in load mode")
         if self.tables.version != event.tables_version:
             raise StimulusError(f"tables changed under frame {event.number}")
         result = search(params, self.tables, event.calibrated, event.energy, event.config[1])

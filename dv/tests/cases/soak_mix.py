@@ -360,9 +360,8 @@ class Soak:
     def hidden_bursts(self, start, stop):
         """Offer refused bursts outside load mode while frames arrive.
 
-        The model takes the load gate as unknown while such a burst runs, so these bursts join
-        the stimulus after the model run. A refused burst never sets the gate, so the expected
-        results are those of the run without them.
+        A burst taken while LOAD_READY is 0 never sets the load gate, so the frames beside it
+        must all pass.
         """
         starts = [cycle for cycle in self.starts[-200:] if start <= cycle <= stop]
         for _ in range(self.between(1, 3)):
@@ -380,9 +379,13 @@ class Soak:
             # Keep the burst inside the segment, because a later one may enter load mode
             if cycle > stop:
                 continue
-            self.hidden.append(thy_model.Command(cycle, kind, [
-                identifier, address, length, thy_model.INCR, thy_model.SIZE_8, thy_model.SLVERR,
-                data]))
+            if kind == "AXIW":
+                self.test.axi_write(cycle, address, data, identifier=identifier,
+                                    response=thy_model.SLVERR)
+            else:
+                self.test.axi_read(cycle, address, length, identifier=identifier,
+                                   response=thy_model.SLVERR)
+            self.hidden.append(self.test.commands[-1])
             self.axi_free = cycle + burst_window(length) + 1
             self.hidden_until = self.axi_free
             self.tally["hidden stray bursts"] += 1
@@ -815,20 +818,6 @@ def build(test):
     test.end(test.apb_done + 2000)
     test.soak = soak
 
-    # Add the hidden bursts once the model has run
-    finish = test.finish
-
-    def finish_with_bursts():
-        run = finish()
-        for command in soak.hidden:
-            span = run.timeline[command.cycle:command.cycle + burst_window(command.args[2]) + 1]
-            if any(entry[2] is not False or entry[3] for entry in span):
-                raise AssertionError(f"hidden burst in cycle {command.cycle} meets load mode")
-        test.commands.extend(soak.hidden)
-        test.commands.sort(key=lambda command: command.cycle)
-        return run
-
-    test.finish = finish_with_bursts
 
 
 def check(test, run):
