@@ -45,10 +45,16 @@ def build(test):
     cycle = rise - 1 + burst_gap(0)
 
     # Choose new correction and offset entries, one of them past the grid
-    after = [next(frames) for _ in range(6)]
+    # Skip a frame whose cell is taken, so every entry moves one event only
+    after = []
+    cells = set()
+    while len(after) < 6:
+        frame = next(frames)
+        cell = test.result(frame)[1].cell
+        if cell not in cells:
+            cells.add(cell)
+            after.append(frame)
     results = [test.result(frame)[1] for frame in after]
-    if len({result.cell for result in results}) != len(results):
-        raise RuntimeError("events after the load share a cell")
     moves = [(1, 0), (0, -1), (None, None)]
     for result, (dx, dy) in zip(results[:3], moves):
         if dx is None:
