@@ -60,16 +60,17 @@ testbench while the netlist and the sources are unchanged.
 
 ## Run times
 
-These figures come from `make gls` on the 169,548-instance netlist of the
-current RTL, which splits into two partitions, with two cores.
+These figures come from `make gls` on the 168,566-instance netlist of the
+current RTL, which splits into two partitions, with two cores on a machine
+shared with two layouts.
 
 | Step | Time | Peak memory |
 |---|---|---|
-| Split into partitions | 10 s | |
-| Verilate and compile the partitions | 13.5 min | 1.9 GB |
-| Build the testbench | 30 s | |
-| Simulate the smoke case (222,000 cycles) | 54 s | |
-| Reset check in Icarus, compile and run | 42 s | |
+| Split into partitions | 18 s | |
+| Verilate and compile the partitions | 12.4 min | 1.8 GB |
+| Build the testbench | 29 s | |
+| Simulate the smoke case (222,000 cycles) | 86 s | |
+| Reset check in Icarus, compile and run | 47 s | |
 
 ## Options
 
