@@ -39,8 +39,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, with a lower utilization where a 166.6 um tall table macro
 # (fakeram7_2048x39) would not fit the core the unit's area gives
 THY_UTILIZATION_thy_coarse_flat = 20
-THY_UTILIZATION_thy_time_flat = 25
 export CORE_UTILIZATION = $(or $(THY_UTILIZATION_$(THY_DESIGN)),40)
+
+# thy_time: a square core tall enough for the table macros held its cells at
+# 25 % and spread them over 36,770 um2, and detailed routing then needed
+# 13.8 GB. A core twice as tall as it is wide fits the macros at 45 %.
+THY_UTILIZATION_thy_time_flat = 45
+THY_ASPECT_thy_time_flat = 2
+export CORE_ASPECT_RATIO = $(or $(THY_ASPECT_$(THY_DESIGN)),1)
 export PLACE_DENSITY = 0.55
 
 # Clock insertion delay assumed at the ports, in ps (see syn/constraints.sdc).
