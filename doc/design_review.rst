@@ -5,7 +5,7 @@ The architecture was reviewed before any design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported faults they could show. A second review of the plan added five more
 cases. A third review covered the time-shared normalization lanes before
-their RTL was written. The tables below keep each failing case, its severity, the fix now in
+their RTL was written, and a fourth read the finished RTL for tape-out. The tables below keep each failing case, its severity, the fix now in
 the design and the test or run that covers it. Test names are case files in
 ``dv/tests/cases`` run by ``make test``, unless another target is named.
 
@@ -198,3 +198,41 @@ last two are hazards that the plan left to the design.
      - Padding lanes take constant zero inputs and their writes are left out
        by generate conditions.
      - ``make lint`` at every build, ``norm_lanes``
+
+Review of the finished RTL
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - ``s_axi_arready`` fell in the cycle a manager raised ``s_axi_awvalid``,
+       a combinational path from an input to an output that AXI does not
+       allow.
+     - serious
+     - Both address channels are ready whenever the load port is idle. A read
+       taken with a write waits in its own registers and runs after the
+       write's response.
+     - ``corner_axi``, ``corner_load_port`` (AW and AR offered together, the
+       testbench requires both taken in one cycle)
+   * - ``STATUS.LOAD_GATE`` and the ingest gate read the AXI valid of the
+       current cycle, so a register read in the cycle of a take saw a gate
+       that the start of the cycle did not have.
+     - minor
+     - The gate is held from the cycle after a burst is taken.
+     - ``corner_load_port`` (STATUS reads beside stray bursts)
+   * - A few control registers (the schedule bounds of coarse, the pass
+       number of knn, two slot indices of the queue) had no reset, against
+       the rule that control state is reset.
+     - minor
+     - Each is reset.
+     - ``reset_mid``, ``corner_reset_edges``
+   * - The bound checkers were not linted, and one bind used ``.*``.
+     - minor
+     - ``make lint`` reads the checkers at every build, and every bind names
+       its ports.
+     - ``make lint``
