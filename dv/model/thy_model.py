@@ -618,6 +618,11 @@ AXI_MAX_PER_BEAT = 16
 AXI_MAX_EXTRA = 64
 
 
+def axi_window(length):
+    """Return the cycles after its take within which a burst of ``length + 1`` beats ends."""
+    return AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
+
+
 class Block:
     """Cycle model of the whole block from cycle 0, the first cycle after setup."""
 
@@ -1012,7 +1017,7 @@ class Block:
             self.axi_burst(t, command, load_ready)
             length = command.args[2]
             known += length + 1
-            until += AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
+            until += axi_window(length)
 
         # Keep the window in which the burst may end
         self.axi_known_busy = known - 1 + AXI_MIN_EXTRA

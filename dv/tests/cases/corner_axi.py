@@ -11,8 +11,7 @@ STROBES = [0x5A, 0x0F, 0x81, 0xF0, 0x3C, 0x01, 0xC1, 0xA5]
 
 
 def burst_gap(*lengths):
-    return sum(thy_model.AXI_MAX_PER_BEAT * (length + 1) + thy_model.AXI_MAX_EXTRA + 2
-               for length in lengths)
+    return sum(thy_model.axi_window(length) + 2 for length in lengths)
 
 
 def build(test):

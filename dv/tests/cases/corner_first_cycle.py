@@ -11,7 +11,7 @@ CORR = 0x400000
 
 def settle(cycle):
     """Return a cycle clear of a refused burst started in ``cycle``."""
-    return cycle + thy_model.AXI_MAX_PER_BEAT * 2 + thy_model.AXI_MAX_EXTRA + 4
+    return cycle + thy_model.axi_window(1) + 4
 
 
 def build(test):

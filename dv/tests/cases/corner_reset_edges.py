@@ -29,7 +29,7 @@ BURST_WORDS = 256
 
 
 def burst_window(length):
-    return thy_model.AXI_MAX_PER_BEAT * (length + 1) + thy_model.AXI_MAX_EXTRA + 1
+    return thy_model.axi_window(length) + 1
 
 
 class Plan:

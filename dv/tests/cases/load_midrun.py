@@ -10,7 +10,7 @@ CHANNEL = 0x600000
 
 
 def burst_gap(length):
-    return thy_model.AXI_MAX_PER_BEAT * (length + 1) + thy_model.AXI_MAX_EXTRA + 2
+    return thy_model.axi_window(length) + 2
 
 
 def build(test):

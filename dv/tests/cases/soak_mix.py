@@ -39,8 +39,7 @@ OUTCOMES = ("output", "dropped full", "dropped load", "dropped load (abort)", "d
             "order (orphan)")
 
 
-def burst_window(length):
-    return thy_model.AXI_MAX_PER_BEAT * (length + 1) + thy_model.AXI_MAX_EXTRA
+burst_window = thy_model.axi_window
 
 
 class Soak:
