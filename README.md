@@ -123,7 +123,7 @@ otherwise, by the make target named in the row.
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 6 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_norm`, `thy_time`). `thy_ingest` routes clean and misses BC hold by 7.4 ps, and `thy_ref` fails at clock-tree synthesis (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | passes in 37 min 32 s with one layout running beside it: lint at four builds with the bound checkers and the layout wrappers at two, elab at four builds, 60 of 60 regression runs, coverage 100.00 % / 100.00 % with 47 of 47 cover points, 5 proofs, 30 planted faults judged | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | passes in 35 min 54 s: lint at four builds with the bound checkers and the layout wrappers at two, elab at four builds, 60 of 60 regression runs, coverage 100.00 % / 100.00 % with 47 of 47 cover points, 5 proofs, 30 planted faults judged | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
