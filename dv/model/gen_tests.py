@@ -108,6 +108,8 @@ class Test:
         self.e_high = FIELD_20
         self.commands = []
         self.apb_done = -1
+        self.apb_last = -1
+        self.resets = []
         self.end_cycle = None
         self.notes = []
         self.arrays = {}
@@ -224,9 +226,19 @@ class Test:
         return self._apb_cycle(cycle)
 
     def _apb_cycle(self, cycle):
-        access = max(cycle, self.apb_done + 1) + 1
+        setup = max(cycle, self.apb_done + 1)
+
+        # The testbench drops a transfer that meets rst_n low and sets it up again in the second
+        # cycle after the reset, so a transfer queued inside a reset lands two cycles after it
+        start = max(cycle, self.apb_last + 1)
+        for begin, length in sorted(self.resets):
+            if begin - 1 <= start < begin + length:
+                start = begin + length + 1
+                setup = max(setup, start)
+        access = setup + 1
         self.commands[-1].predicted = access
         self.apb_done = access
+        self.apb_last = access
         return access
 
     def apply(self, cycle, enable=1, kcode=None, e_low=None, e_high=None):
@@ -248,6 +260,7 @@ class Test:
             raise model.StimulusError(f"POLL at {cycle} never matches")
         command.predicted = done
         self.apb_done = done
+        self.apb_last = done
         return done
 
     def stable_read(self, run, cycle, register, limit=400):
@@ -265,20 +278,38 @@ class Test:
 
     def reset(self, cycle, length):
         self.add(cycle, "RESET", length)
+        self.resets.append((cycle, length))
         self.apb_done = max(self.apb_done, cycle + length - 1)
 
     def axi_write(self, cycle, address, words, identifier=0, burst=INCR, size=SIZE_8,
-                  length=None, response=AUTO, strobes=None):
-        """Queue a write burst, with a strobe per word when ``strobes`` is given."""
+                  length=None, response=AUTO, strobes=None, hold_beat=None, hold_response=None):
+        """Queue a write burst, with a strobe per word when ``strobes`` is given.
+
+        ``hold_beat`` (beat, cycle) offers that W beat from ``cycle`` and no earlier, and
+        ``hold_response`` takes the B response in that cycle exactly.
+        """
         length = len(words) - 1 if length is None else length
         args = [identifier, address, length, burst, size, response, [int(word) for word in words]]
         if strobes is not None:
             args.append([int(strobe) for strobe in strobes])
+        self.hold(cycle, hold_beat, hold_response)
         return self.add(cycle, "AXIW", *args)
 
     def axi_read(self, cycle, address, length, identifier=0, burst=INCR, size=SIZE_8,
-                 response=AUTO, data=AUTO):
+                 response=AUTO, data=AUTO, hold_response=None):
+        """Queue a read burst, whose last R beat is taken in cycle ``hold_response`` if given."""
+        self.hold(cycle, None, hold_response)
         return self.add(cycle, "AXIR", identifier, address, length, burst, size, response, data)
+
+    def hold(self, cycle, beat, response):
+        if beat is not None:
+            self.add(cycle, "AXIHOLDW", int(beat[0]), int(beat[1]))
+        if response is not None:
+            self.add(cycle, "AXIHOLDRESP", int(response))
+
+    def axi_wlast(self, cycle, mode):
+        """Drive wlast on write bursts from ``cycle`` as ``mode``: last, late, none or a beat."""
+        self.add(cycle, "AXIWLAST", mode)
 
     def axi_stall(self, cycle, percent, seed):
         """Stall W, B and R at random on bursts from ``cycle``, or stop with ``percent`` 0."""
@@ -364,7 +395,8 @@ class Test:
                 lines.append(f"{c} APBR {args[0]:03x} {value}")
             elif command.kind == "POLL":
                 lines.append(f"{c} POLL {args[0]:03x} {args[1]:08x} {args[2]:08x}")
-            elif command.kind in ("SINK", "SINKRAND", "RESET", "AXISTALL"):
+            elif command.kind in ("SINK", "SINKRAND", "RESET", "AXISTALL", "AXIWLAST",
+                                  "AXIHOLDW", "AXIHOLDRESP"):
                 lines.append(" ".join([str(c), command.kind] + [str(arg) for arg in args]))
             elif command.kind in ("AXIW", "AXIR"):
                 identifier, address, length, burst, size, response, data = args[:7]

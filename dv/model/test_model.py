@@ -473,6 +473,69 @@ def test_cycles(cache):
     done(start)
 
 
+def test_burst_end(cache):
+    start = section("load port holds and resets at a burst's end")
+    import gen_tests
+    params = model.Params(6, 16, 5, 1)
+    test = gen_tests.Test("holds", params, 5, cache)
+    tables = test.tables
+    offset = model.PKG["REGION_OFFSET"]
+    words = list(range(1, 33))
+
+    def load_mode_run(extra, clear=True):
+        commands = [Command(0, "SINK", [1]), Command(10, "APBW", [model.REG["CTRL"], 5])]
+        if clear:
+            commands.append(Command(30, "APBW", [model.REG["CTRL"], 1]))
+        burst = Command(20, "AXIW", [0, offset, 31, model.INCR, model.SIZE_8, model.AUTO, words])
+        commands += [Command(20, "AXIHOLDRESP", [20 + model.axi_window(31) + 1]), burst]
+        commands += extra + [Command(2000, "END")]
+        run = run_block(params, tables, commands)
+        return run, burst
+
+    # A held response ends the burst in its cycle exactly
+    end = 20 + model.axi_window(31) + 1
+    run, burst = load_mode_run([])
+    check("held response gives the exact end", burst.end == end and run.timeline[end][2] is True
+          and run.timeline[end + 1][2] is False, f"(end {burst.end})")
+
+    # A reset in the response cycle cuts the burst and leaves the tables undefined
+    run, burst = load_mode_run([Command(end, "RESET", [2])])
+    check("reset at the response cuts the burst", run.block.cut_bursts == [(end, "AXIW", 20)]
+          and burst.args[5] == model.SLVERR and len(run.block.unwritten) > 0)
+
+    # A reset in the cycle after it keeps the written words once LOAD_REQ is clear
+    run, burst = load_mode_run([Command(end + 1, "RESET", [2])])
+    check("reset after the response keeps the tables", not run.block.cut_bursts
+          and burst.args[5] == model.OKAY and not run.block.unwritten
+          and run.tables.read_word(offset + 8) == 2)
+    run, burst = load_mode_run([Command(end + 1, "RESET", [2])], clear=False)
+    check("reset after the response in load mode leaves the tables undefined",
+          not run.block.cut_bursts and len(run.block.unwritten) > 0)
+
+    # A held W beat must wait for the earlier beats, and early wlast needs a later beat
+    for kind, args in (("AXIHOLDW", [31, 25]), ("AXIWLAST", [31])):
+        commands = [Command(20, kind, args),
+                    Command(20, "AXIW", [0, offset, 31, model.INCR, model.SIZE_8, model.AUTO,
+                                         words]),
+                    Command(900, "END")]
+        try:
+            run_block(params, tables, commands)
+            refused = False
+        except model.StimulusError:
+            refused = True
+        check(f"{kind} {args[0]} refused", refused)
+
+    # The planner lands an APB access queued inside a reset two cycles after it
+    test.reset(100, 4)
+    test.add(101, "APBW", model.REG["CFG_K"], 1)
+    planned = test._apb_cycle(101)
+    test.add(104, "APBW", model.REG["CFG_K"], 2)
+    behind = test._apb_cycle(104)
+    check("APB access queued inside a reset", (planned, behind) == (106, 108),
+          f"(cycles {planned} and {behind})")
+    done(start)
+
+
 def test_readout():
     start = section("framing helpers")
     params = model.Params(7, 16, 5, 1)
@@ -503,6 +566,7 @@ def main():
     test_search(rng)
     test_accuracy(cache)
     test_cycles(cache)
+    test_burst_end(cache)
     print(f"total {time.perf_counter() - begin:.1f} s")
     if failures:
         print(f"FAILED: {', '.join(failures)}")

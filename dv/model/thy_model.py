@@ -623,6 +623,9 @@ def axi_window(length):
     return AXI_MAX_PER_BEAT * (length + 1) + AXI_MAX_EXTRA
 
 
+WLAST_MODES = ("last", "late", "none")
+
+
 class Block:
     """Cycle model of the whole block from cycle 0, the first cycle after setup."""
 
@@ -675,6 +678,7 @@ class Block:
         self.beat_queue = deque(c for c in commands if c.kind == "BEAT")
         self.apb_queue = deque(c for c in commands if c.kind in ("APBW", "APBR", "POLL"))
         self.axi_queue = deque(c for c in commands if c.kind in ("AXIW", "AXIR"))
+        self.attach_burst_options(commands)
         self.sink_changes = deque(c for c in commands if c.kind in ("SINK", "SINKRAND"))
         self.resets = [(c.cycle, c.args[0]) for c in commands if c.kind == "RESET"]
         self.reset_starts = {start for start, _ in self.resets}
@@ -696,6 +700,7 @@ class Block:
         self.axi_bursts = []
         self.axi_retry = None
         self.unwritten = set()
+        self.cut_bursts = []
         self.frames = []
         self.records = []
         self.results = []
@@ -720,6 +725,28 @@ class Block:
         self.final_counters["SNAP_IN_FLIGHT"] = self.slots + self.credits
         self.check_port_formula()
         return Run(self)
+
+    def attach_burst_options(self, commands):
+        """Give every burst the holds queued ahead of it and check the wlast setting it meets."""
+        holds = {}
+        wlast = "last"
+        for command in commands:
+            if command.kind == "AXIHOLDW":
+                holds["W"] = tuple(command.args)
+            elif command.kind == "AXIHOLDRESP":
+                holds["response"] = command.args[0]
+            elif command.kind == "AXIWLAST":
+                wlast = command.args[0]
+                if wlast not in WLAST_MODES and not (isinstance(wlast, int) and wlast >= 0):
+                    raise StimulusError(f"AXIWLAST in cycle {command.cycle}: no mode {wlast}")
+            elif command.kind in ("AXIW", "AXIR"):
+                command.holds = holds
+                holds = {}
+                if command.kind == "AXIW" and isinstance(wlast, int) and wlast >= command.args[2]:
+                    raise StimulusError(f"AXIW in cycle {command.cycle}: wlast on beat {wlast} is "
+                                        f"not before the last beat {command.args[2]}")
+        if holds:
+            raise StimulusError("AXI holds after the last burst")
 
     def drained(self, t):
         return (not self.beat_queue and self.apb_current is None and not self.apb_queue
@@ -871,16 +898,25 @@ class Block:
             self.apb_current = None
             self.apb_free = t + length + 1
 
+        # Apply the register writes that land in this cycle, so the gate is the one the reset meets
+        while self.effects and self.effects[0][0] <= t:
+            heapq.heappop(self.effects)[2]()
+
         # Re-offer a burst cut by reset from the second cycle after it, as the testbench does
         cut = []
         if t <= self.axi_busy_until:
             if t > self.axi_known_busy:
                 raise StimulusError(f"AXI burst may or may not have ended at the reset in cycle {t}")
             cut = self.axi_bursts
-        if self.shadow["load_req"] or any(command.note == "accepted" for command in cut):
+        gate = self.gate(t)
+        if gate is None:
+            raise StimulusError(f"load gate unknown at the reset in cycle {t}")
+        if gate:
             self.unwritten = {address for address, _, _ in self.tables.load_lines()}
+        self.cut_bursts.extend((t, command.kind, command.cycle) for command in cut)
         for command in cut:
             command.args[5], command.args[6] = command.original
+            command.holds = {}
         self.axi_retry = (t + length + 1, cut) if cut else None
         self.axi_known_busy = self.axi_busy_until = self.axi_pair_until = -1
         for event in self.frames:
@@ -1018,12 +1054,45 @@ class Block:
             length = command.args[2]
             known += length + 1
             until += axi_window(length)
+        known += AXI_MIN_EXTRA - 1
+        holds = [getattr(command, "holds", {}) for command in bursts]
+        if any(holds):
+            if len(bursts) > 1:
+                raise StimulusError(f"AXI holds on the bursts paired in cycle {t}")
+            known, until = self.held_window(t, bursts[0], known, until)
 
         # Keep the window in which the burst may end
-        self.axi_known_busy = known - 1 + AXI_MIN_EXTRA
+        self.axi_known_busy = known
         self.axi_busy_until = until
+        for command in bursts:
+            command.end = until if known == until else None
         self.axi_holds_gate = bool(load_ready)
         self.axi_pair_until = until if len(bursts) > 1 else -1
+
+    def held_window(self, t, command, known, until):
+        """Return the window of a burst taken in cycle ``t`` whose W beat or response is held.
+
+        A held W beat comes no earlier than its cycle, after every earlier beat was taken. A
+        held response is taken in its cycle exactly, so the burst ends there.
+        """
+        length = command.args[2]
+        if "W" in command.holds:
+            beat, start = command.holds["W"]
+            if command.kind != "AXIW" or not 0 <= beat <= length or start < t:
+                raise StimulusError(f"AXI burst in cycle {t}: W beat {beat} cannot be held to "
+                                    f"cycle {start}")
+            if beat and start <= t + axi_window(beat - 1):
+                raise StimulusError(f"AXI burst in cycle {t}: W beat {beat} held to cycle {start}, "
+                                    f"before beat {beat - 1} is surely taken")
+            known = max(known, start + length - beat + 1)
+            until = max(until, start + axi_window(length - beat))
+        if "response" in command.holds:
+            response = command.holds["response"]
+            if response <= until:
+                raise StimulusError(f"AXI burst in cycle {t}: response held to cycle {response}, "
+                                    f"before it is surely offered in cycle {until}")
+            known = until = response
+        return known, until
 
     def axi_burst(self, t, command, load_ready):
         address, length, burst, size = command.args[1:5]

@@ -234,9 +234,9 @@ module thy_tb;
       .m_axis_tlast (m_axis_tlast),
       .s_axi_awvalid(s_axi_awvalid),
       .s_axi_awready(s_axi_awready),
+      .s_axi_awlen  (s_axi_awlen),
       .s_axi_wvalid (s_axi_wvalid),
       .s_axi_wready (s_axi_wready),
-      .s_axi_wlast  (s_axi_wlast),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
       .s_axi_bvalid (s_axi_bvalid),
@@ -737,6 +737,39 @@ module thy_tb;
     $display("thy_tb: load port stalls at %0d percent from cycle %0d", percent, command.cycle);
   endtask
 
+  // Set wlast placement or a hold for the next burst
+  task automatic axi_option(input thy_tb_command command);
+    longint beat;
+    longint from;
+
+    if (command.op == "AXIWLAST") begin
+      if (command.args.size() != 1) fail({command.where, ": bad AXIWLAST"});
+      else if (command.args[0] == "last") u_axi.set_wlast(u_axi.WLAST_LAST, 0);
+      else if (command.args[0] == "late") u_axi.set_wlast(u_axi.WLAST_LATE, 0);
+      else if (command.args[0] == "none") u_axi.set_wlast(u_axi.WLAST_NONE, 0);
+      else if (parse_dec(command.args[0], beat) && beat >= 0 && beat < 256)
+        u_axi.set_wlast(u_axi.WLAST_EARLY, int'(beat));
+      else fail({command.where, ": bad AXIWLAST"});
+    end else if (command.op == "AXIHOLDW") begin
+      if (command.args.size() != 2 || !parse_dec(
+              command.args[0], beat
+          ) || !parse_dec(
+              command.args[1], from
+          ) || beat < 0 || beat > 255)
+        fail({command.where, ": bad AXIHOLDW"});
+      else u_axi.set_hold_beat(int'(beat), base + from);
+    end else begin
+      if (command.args.size() != 1 || !parse_dec(command.args[0], from))
+        fail({command.where, ": bad AXIHOLDRESP"});
+      else u_axi.set_hold_response(base + from);
+    end
+  endtask
+
+  function automatic bit is_option(input thy_tb_command command);
+    return command.op == "AXISTALL" || command.op == "AXIWLAST" || command.op == "AXIHOLDW"
+        || command.op == "AXIHOLDRESP";
+  endfunction
+
   // Run one AXIW, AXIWS or AXIR and return the cycle its address was taken
   task automatic axi_command(input longint start, input thy_tb_command command,
                              output longint taken);
@@ -820,6 +853,10 @@ module thy_tb;
                  ));
         end
       end
+    end
+    if (u_axi.hold_problem != "") begin
+      fail({command.where, ": ", u_axi.hold_problem});
+      u_axi.hold_problem = "";
     end
     if (u_axi.stall_percent != 0)
       $display(
@@ -976,7 +1013,12 @@ module thy_tb;
         i++;
         continue;
       end
-      if (other == null || other.cycle != command.cycle || other.op == "AXISTALL") begin
+      if (is_option(command)) begin
+        axi_option(command);
+        i++;
+        continue;
+      end
+      if (other == null || other.cycle != command.cycle || is_option(other)) begin
         axi_command(base + command.cycle, command, write_taken);
         i++;
         continue;
@@ -991,6 +1033,8 @@ module thy_tb;
         other   = command;
         command = axi_commands[i+1];
       end
+      if (u_axi.holds_pending())
+        fail({command.where, ": hold on a write and read offered together"});
       fork
         axi_command(base + command.cycle, command, write_taken);
         axi_command(base + other.cycle, other, read_taken);
@@ -1056,7 +1100,8 @@ module thy_tb;
       case (command.op)
         "BEAT": beat_commands.push_back(command);
         "APBW", "APBR", "POLL": apb_commands.push_back(command);
-        "AXIW", "AXIWS", "AXIR", "AXISTALL": axi_commands.push_back(command);
+        "AXIW", "AXIWS", "AXIR", "AXISTALL", "AXIWLAST", "AXIHOLDW", "AXIHOLDRESP":
+        axi_commands.push_back(command);
         "RESET": begin
           if (command.args.size() != 1 || !parse_dec(command.args[0], number) || number < 1)
             fail({command.where, ": bad RESET"});

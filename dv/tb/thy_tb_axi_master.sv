@@ -65,12 +65,37 @@ module thy_tb_axi_master
   int b_waits;
   int r_waits;
 
+  // wlast placement on write bursts
+  typedef enum int {
+    WLAST_LAST,
+    WLAST_EARLY,
+    WLAST_LATE,
+    WLAST_NONE
+  } wlast_mode_e;
+
+  localparam int NO_BEAT = -1;
+  localparam longint NO_CYCLE = -1;
+  wlast_mode_e wlast_mode;
+  int wlast_beat;
+
+  // Holds for the next burst, in absolute cycles
+  int hold_beat;
+  longint hold_beat_from;
+  longint hold_response_at;
+  string hold_problem;
+
   initial begin
     stall_percent = 0;
     stall_state = 32'd1;
     w_gaps = 0;
     b_waits = 0;
     r_waits = 0;
+    wlast_mode = WLAST_LAST;
+    wlast_beat = 0;
+    hold_beat = NO_BEAT;
+    hold_beat_from = 0;
+    hold_response_at = NO_CYCLE;
+    hold_problem = "";
     awid = '0;
     awid_next = '0;
     awaddr = '0;
@@ -148,6 +173,35 @@ module thy_tb_axi_master
     stall_state   = (seed == 0) ? 32'd1 : seed;
   endfunction
 
+  // Place wlast on write bursts that start from now on
+  function automatic void set_wlast(input wlast_mode_e mode, input int beat);
+    wlast_mode = mode;
+    wlast_beat = beat;
+  endfunction
+
+  // Hold W beat beat of the next burst until cycle from
+  function automatic void set_hold_beat(input int beat, input longint from);
+    hold_beat = beat;
+    hold_beat_from = from;
+  endfunction
+
+  // Take the B response or last R beat of the next burst in cycle at
+  function automatic void set_hold_response(input longint at);
+    hold_response_at = at;
+  endfunction
+
+  function automatic bit holds_pending();
+    return hold_beat != NO_BEAT || hold_response_at != NO_CYCLE;
+  endfunction
+
+  function automatic logic wlast_of(input int beat, input logic [7:0] len);
+    case (wlast_mode)
+      WLAST_LAST:  return beat == int'(len);
+      WLAST_EARLY: return beat == wlast_beat;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
   function automatic bit stall_draw();
     if (stall_percent == 0) return 1'b0;
     stall_state = xorshift32(stall_state);
@@ -178,6 +232,7 @@ module thy_tb_axi_master
   task automatic recover();
     awvalid_next = 1'b0;
     wvalid_next  = 1'b0;
+    wlast_next   = 1'b0;
     arvalid_next = 1'b0;
     bready_next  = 1'b1;
     rready_next  = 1'b1;
@@ -185,7 +240,8 @@ module thy_tb_axi_master
   endtask
 
   // Write burst with W beats offered from the AW cycle
-  // A reset restarts the whole burst, because the slave forgets it.
+  // A reset restarts the whole burst, because the slave forgets it. The holds
+  // apply to the first attempt only.
   task automatic write_burst(input longint start, input logic [AXI_ID_W-1:0] id,
                              input logic [AXI_ADDR_W-1:0] addr, input logic [7:0] len,
                              input logic [1:0] burst, input logic [2:0] size,
@@ -193,9 +249,17 @@ module thy_tb_axi_master
                              output logic [AXI_ID_W-1:0] response_id, output logic [1:0] response,
                              output bit early_response, output longint taken, output longint done);
     bit complete;
+    int held_beat;
+    longint held_from;
+    longint held_response;
 
     while (cycle + 1 < start) @(posedge clk);
 
+    held_beat = hold_beat;
+    held_from = hold_beat_from;
+    held_response = hold_response_at;
+    hold_beat = NO_BEAT;
+    hold_response_at = NO_CYCLE;
     complete = 1'b0;
     early_response = 1'b0;
     response_id = '0;
@@ -210,17 +274,18 @@ module thy_tb_axi_master
 
       gap = gap_draw();
       low_run = 0;
-      awid_next    = id;
-      awaddr_next  = addr;
-      awlen_next   = len;
-      awsize_next  = size;
+      awid_next = id;
+      awaddr_next = addr;
+      awlen_next = len;
+      awsize_next = size;
       awburst_next = burst;
       awvalid_next = 1'b1;
-      wdata_next   = data[0];
-      wstrb_next   = strobes[0];
-      wlast_next   = (len == 0);
-      wvalid_next  = (gap == 0);
-      bready_next  = ready_draw(low_run);
+      wdata_next = data[0];
+      wstrb_next = strobes[0];
+      wlast_next = wlast_of(0, len);
+      wvalid_next = (gap == 0) && (held_beat != 0 || cycle + 1 >= held_from);
+      if (held_response == NO_CYCLE) bready_next = ready_draw(low_run);
+      else bready_next = (cycle + 1 >= held_response);
       address_taken = 1'b0;
       beat = 0;
       aborted = 1'b0;
@@ -243,28 +308,44 @@ module thy_tb_axi_master
             taken         = cycle;
           end
 
+          // A late wlast is high for one cycle after the last beat, with wvalid low
+          if (beat > int'(len)) wlast_next = 1'b0;
           if (wvalid && wready) begin
             beat++;
             if (beat <= int'(len)) begin
               gap = gap_draw();
               wdata_next = data[beat];
               wstrb_next = strobes[beat];
-              wlast_next = (beat == int'(len));
-              wvalid_next = (gap == 0);
+              wlast_next = wlast_of(beat, len);
             end else begin
-              wvalid_next = 1'b0;
-              wlast_next  = 1'b0;
+              wlast_next = (wlast_mode == WLAST_LATE);
             end
           end else if (!wvalid && gap != 0) begin
             gap--;
-            wvalid_next = (gap == 0);
           end
+          wvalid_next = beat <= int'(len) && gap == 0 && (beat != held_beat || cycle + 1 >= held_from);
 
-          bready_next = complete ? 1'b1 : ready_draw(low_run);
+          // Check that the held beat and response wait on the testbench alone
+          if (held_beat != NO_BEAT && cycle + 1 == held_from && beat < held_beat)
+            hold_problem = $sformatf(
+                "W beat %0d not taken before W beat %0d was due", beat, held_beat
+            );
+          if (held_response != NO_CYCLE && cycle + 1 == held_response && !bvalid)
+            hold_problem = "B response not offered by the cycle before its hold ended";
+
+          if (complete) bready_next = 1'b1;
+          else if (held_response == NO_CYCLE) bready_next = ready_draw(low_run);
+          else bready_next = (cycle + 1 >= held_response);
         end
       end
 
-      if (aborted) recover();
+      if (aborted) begin
+        $display("thy_tb: write burst at %06h cut by reset after %0d of %0d W beats", addr, beat,
+                 int'(len) + 1);
+        recover();
+        held_beat = NO_BEAT;
+        held_response = NO_CYCLE;
+      end
     end
 
     awvalid_next = 1'b0;
@@ -281,9 +362,13 @@ module thy_tb_axi_master
                             output read_list_t beats, output bit early_response,
                             output longint taken, output longint done);
     bit complete;
+    longint held_response;
 
     while (cycle + 1 < start) @(posedge clk);
 
+    held_response = hold_response_at;
+    hold_beat = NO_BEAT;
+    hold_response_at = NO_CYCLE;
     complete = 1'b0;
     early_response = 1'b0;
     taken = -1;
@@ -300,7 +385,8 @@ module thy_tb_axi_master
       arsize_next  = size;
       arburst_next = burst;
       arvalid_next = 1'b1;
-      rready_next  = ready_draw(low_run);
+      if (held_response != NO_CYCLE && len == 0) rready_next = (cycle + 1 >= held_response);
+      else rready_next = ready_draw(low_run);
       address_taken = 1'b0;
       aborted = 1'b0;
 
@@ -327,11 +413,24 @@ module thy_tb_axi_master
             taken         = cycle;
           end
 
-          rready_next = complete ? 1'b1 : ready_draw(low_run);
+          // Check that the held last beat waits on the testbench alone
+          if (held_response != NO_CYCLE && cycle + 1 == held_response
+              && !(rvalid && !rready && beats.size() == int'(len)))
+            hold_problem = "last R beat not offered by the cycle before its hold ended";
+
+          if (complete) rready_next = 1'b1;
+          else if (held_response != NO_CYCLE && beats.size() == int'(len))
+            rready_next = (cycle + 1 >= held_response);
+          else rready_next = ready_draw(low_run);
         end
       end
 
-      if (aborted) recover();
+      if (aborted) begin
+        $display("thy_tb: read burst at %06h cut by reset after %0d of %0d R beats", addr,
+                 beats.size(), int'(len) + 1);
+        recover();
+        held_response = NO_CYCLE;
+      end
     end
 
     arvalid_next = 1'b0;

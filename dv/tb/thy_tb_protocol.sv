@@ -13,9 +13,9 @@ module thy_tb_protocol
     input logic                  m_axis_tlast,
     input logic                  s_axi_awvalid,
     input logic                  s_axi_awready,
+    input logic [           7:0] s_axi_awlen,
     input logic                  s_axi_wvalid,
     input logic                  s_axi_wready,
-    input logic                  s_axi_wlast,
     input logic [  AXI_ID_W-1:0] s_axi_bid,
     input logic [           1:0] s_axi_bresp,
     input logic                  s_axi_bvalid,
@@ -40,6 +40,10 @@ module thy_tb_protocol
   longint writes_open;
   longint write_data_done;
   longint reads_open;
+  logic [7:0] write_len;
+  longint write_beats;
+  logic [7:0] data_len;
+  logic write_data_end;
 
   initial begin
     errors = 0;
@@ -47,6 +51,10 @@ module thy_tb_protocol
     armed = 1'b0;
     rst_n_past = 1'b0;
   end
+
+  // Count the data of a write burst by awlen, because the port does not check wlast
+  assign data_len = (s_axi_awvalid && s_axi_awready) ? s_axi_awlen : write_len;
+  assign write_data_end = s_axi_wvalid && s_axi_wready && write_beats == longint'(data_len);
 
   // Track reset and open bursts
   // The check of the reset state starts after the first edge, because flops
@@ -58,12 +66,15 @@ module thy_tb_protocol
       writes_open <= 0;
       write_data_done <= 0;
       reads_open <= 0;
+      write_len <= '0;
+      write_beats <= 0;
     end else begin
       writes_open <= writes_open + longint'(s_axi_awvalid && s_axi_awready)
           - longint'(s_axi_bvalid && s_axi_bready);
-      write_data_done <= write_data_done
-          + longint'(s_axi_wvalid && s_axi_wready && s_axi_wlast)
+      write_data_done <= write_data_done + longint'(write_data_end)
           - longint'(s_axi_bvalid && s_axi_bready);
+      if (s_axi_awvalid && s_axi_awready) write_len <= s_axi_awlen;
+      if (s_axi_wvalid && s_axi_wready) write_beats <= write_data_end ? 0 : write_beats + 1;
       reads_open <= reads_open + longint'(s_axi_arvalid && s_axi_arready)
           - longint'(s_axi_rvalid && s_axi_rready && s_axi_rlast);
     end
