@@ -11,6 +11,7 @@ module thy_coin_delay_chk
     input logic                    delay_ready,
     input logic    [ WINDOW_W-1:0] window,
     input logic    [  DELAY_W-1:0] delay,
+    input logic                    reload,
     input logic                    opener_valid,
     input logic    [   TIME_W-1:0] opener_time,
     input logic    [ OPENER_W-1:0] lined,
@@ -47,9 +48,11 @@ module thy_coin_delay_chk
   assign kept_expected = (size >= MEMBER_W'(MAX_GROUP)) ? GROUP_W'(MAX_GROUP) : GROUP_W'(size);
   assign opener_gap = opener_time - opener_last;
 
-  // Remember the last opener
+  // Remember the last opener, forgotten at a reload because the time base changes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      opener_seen <= 1'b0;
+    end else if (reload) begin
       opener_seen <= 1'b0;
     end else if (opener_valid) begin
       opener_seen <= 1'b1;
@@ -144,6 +147,7 @@ bind thy_coin_delay thy_coin_delay_chk u_chk (
     .delay_ready  (merged.delay_ready),
     .window       (cfg.window),
     .delay        (cfg.delay),
+    .reload       (cfg.reload),
     .opener_valid (opener.valid),
     .opener_time  (opener.single.time_ext),
     .lined        (OPENER_W'(lined_q)),

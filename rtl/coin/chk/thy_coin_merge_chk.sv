@@ -44,15 +44,26 @@ module thy_coin_merge_chk
     return difference[TIME_W-1];
   endfunction
 
+  // True when two times lie 2**38 or more apart, which only a reload to a new time base causes
+  function automatic logic time_jump(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] difference;
+    difference = a - b;
+    return difference[TIME_W-1] != difference[TIME_W-2];
+  endfunction
+
   assign take = merged_valid && prompt_ready && delay_ready;
 
-  // Flag a leaf bound that falls, which only a reload of the floors may cause
+  // Flag a leaf bound that falls or jumps, which only a reload of the floors may cause
   always_ff @(posedge clk) begin
     leaf_last <= leaf_bound;
   end
 
   for (genvar stream = 0; stream < N_STREAMS; stream++) begin : g_leaf
-    assign leaf_fell[stream]  = time_before(leaf_bound[stream], leaf_last[stream]);
+    assign leaf_fell[stream] = time_before(
+        leaf_bound[stream], leaf_last[stream]
+    ) || time_jump(
+        leaf_bound[stream], leaf_last[stream]
+    );
     assign leaf_above[stream] = !time_before(leaf_bound[stream], merged_bound);
   end
 

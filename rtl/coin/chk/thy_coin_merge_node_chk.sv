@@ -51,6 +51,13 @@ module thy_coin_merge_node_chk
     return difference[TIME_W-1];
   endfunction
 
+  // True when two times lie 2**38 or more apart, which only a reload to a new time base causes
+  function automatic logic time_jump(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] difference;
+    difference = a - b;
+    return difference[TIME_W-1] != difference[TIME_W-2];
+  endfunction
+
   assign left_view = left_valid ? left_time : left_bound;
   assign right_view = right_valid ? right_time : right_bound;
   assign out_view = out_valid ? out_time : out_bound;
@@ -74,9 +81,9 @@ module thy_coin_merge_node_chk
     view_last  <= out_view;
   end
 
-  // Flag a side view that falls, which only a reload of the floors may cause
-  assign left_fell  = time_before(left_view, left_last);
-  assign right_fell = time_before(right_view, right_last);
+  // Flag a side view that falls or jumps, which only a reload of the floors may cause
+  assign left_fell  = time_before(left_view, left_last) || time_jump(left_view, left_last);
+  assign right_fell = time_before(right_view, right_last) || time_jump(right_view, right_last);
   assign side_fell  = (age == '0) || left_fell || right_fell;
   assign bound_fell = time_before(out_bound, bound_last);
   assign view_fell  = time_before(out_view, view_last);
