@@ -10,20 +10,31 @@ DEFS_small := THY_CH_SIDE=6 THY_GRID=16 THY_WIN=5 THY_DOI_BINS=1
 DEFS_large := THY_CH_SIDE=12 THY_GRID=48 THY_WIN=9 THY_DOI_BINS=4
 DEFS_odd := THY_CH_SIDE=7 THY_GRID=20 THY_WIN=9 THY_DOI_BINS=3
 
+# Coincidence processor builds: N_STREAMS, STREAM_DEPTH, MAX_GROUP, OPENER_DEPTH
+COIN_BUILDS := default small odd large
+COIN_DEFS_default := THY_COIN_N_STREAMS=48 THY_COIN_STREAM_DEPTH=32 THY_COIN_MAX_GROUP=8 THY_COIN_OPENER_DEPTH=64
+COIN_DEFS_small := THY_COIN_N_STREAMS=2 THY_COIN_STREAM_DEPTH=8 THY_COIN_MAX_GROUP=4 THY_COIN_OPENER_DEPTH=16
+COIN_DEFS_odd := THY_COIN_N_STREAMS=13 THY_COIN_STREAM_DEPTH=16 THY_COIN_MAX_GROUP=5 THY_COIN_OPENER_DEPTH=32
+COIN_DEFS_large := THY_COIN_N_STREAMS=64 THY_COIN_STREAM_DEPTH=64 THY_COIN_MAX_GROUP=16 THY_COIN_OPENER_DEPTH=64
+
 CHECKERS := $(sort $(wildcard rtl/chk/*.sv))
+COIN_CHECKERS := $(sort $(wildcard rtl/coin/chk/*.sv))
+COIN_MACROS := dv/macros/fakeregfile_128x64.sv
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
 TARGETS := $(BUILD)/targets
 
 .PHONY: all lint test elab coverage formal mutants synth pnr gls clean
-.PHONY: test-model test-unit test-top test-accuracy test-poisson
+.PHONY: test-engine test-model test-unit test-top test-accuracy test-poisson
+.PHONY: test-coin test-coin-model test-coin-unit test-coin-top
 .PHONY: $(addprefix lint-,$(BUILDS)) lint-wrappers $(addprefix elab-,$(BUILDS))
+.PHONY: lint-coin $(addprefix lint-coin-,$(COIN_BUILDS)) $(addprefix elab-coin-,$(COIN_BUILDS))
 
 all: lint test elab
 
 # Lint every shipped build, and the layout wrappers at the builds they are laid out at
 WRAPPERS := $(basename $(notdir $(wildcard syn/pnr/thy_*_flat.sv)))
 
-lint: $(addprefix lint-,$(BUILDS)) lint-wrappers
+lint: $(addprefix lint-,$(BUILDS)) lint-wrappers lint-coin
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
@@ -40,15 +51,36 @@ lint-wrappers:
 	  slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$(build))) -f rtl/thy.f $(MACROS) syn/pnr/$(top).sv --top $(top);))
 	@echo "lint: PASS wrappers"
 
-# Elaborate every shipped build in Yosys
-elab: $(addprefix elab-,$(BUILDS))
+# Lint every coincidence processor build with its bound checkers
+lint-coin: $(addprefix lint-coin-,$(COIN_BUILDS))
+
+$(addprefix lint-coin-,$(COIN_BUILDS)): lint-coin-%:
+	@echo "lint: verilator thy_coin_top $*"
+	@verilator --lint-only -Wall lint/coin.vlt $(addprefix +define+,$(COIN_DEFS_$*)) -f rtl/thy_coin.f $(COIN_CHECKERS) $(COIN_MACROS) --top-module thy_coin_top
+	@echo "lint: slang thy_coin_top $*"
+	@slang --std=1800-2017 -q $(addprefix -D,$(COIN_DEFS_$*)) -f rtl/thy_coin.f $(COIN_CHECKERS) $(COIN_MACROS) --top thy_coin_top
+	@echo "lint: PASS thy_coin_top $*"
+
+# Elaborate every shipped build of both blocks in Yosys
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-coin-,$(COIN_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@syn/elab.sh "$(DEFS_$*)" $(BUILD)/elab/$*
 
-# Self-checking tests, the two target jobs run beside the regression
+$(addprefix elab-coin-,$(COIN_BUILDS)): elab-coin-%:
+	@syn/elab.sh "$(COIN_DEFS_$*)" $(BUILD)/elab/coin_$* rtl/thy_coin.f thy_coin_top
+
+# Self-checking tests of both blocks, the engine's two target jobs run beside the regressions
 test:
+	@$(MAKE) --no-print-directory -j4 test-model test-unit test-top test-accuracy test-poisson \
+	  test-coin-model test-coin-unit test-coin-top
+
+# Tests of one block alone
+test-engine:
 	@$(MAKE) --no-print-directory -j4 test-model test-unit test-top test-accuracy test-poisson
+
+test-coin:
+	@$(MAKE) --no-print-directory -j3 test-coin-model test-coin-unit test-coin-top
 
 test-model:
 	@python3 dv/model/test_light.py
@@ -69,6 +101,16 @@ test-accuracy:
 test-poisson:
 	@python3 dv/model/gen_tests.py poisson --out $(TARGETS)/poisson --cache $(TARGETS)/cache_poisson
 	@python3 dv/tb/run_tests.py --build $(TARGETS)/tb_poisson $(TARGETS)/poisson
+
+test-coin-model:
+	@python3 dv/coin/model/test_model.py
+	@python3 dv/coin/check_regs_header.py
+
+test-coin-unit:
+	@bash dv/coin/unit/merge/run.sh --build-dir $(BUILD)/coin_merge_unit
+
+test-coin-top:
+	@python3 dv/coin/run_regression.py --out $(BUILD)/coin_regression --jobs 2
 
 # Line and branch coverage with the test plan's cover points
 coverage:
