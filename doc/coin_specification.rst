@@ -126,8 +126,10 @@ Merge
 
 The merged stream contains every stored single exactly once. It is sorted by
 extended time, then by stream number, then by the order in which the stream's
-singles were taken. The merge holds a single back only until no single that
-could come before it can still arrive. A single with an extended time ``t`` is
+singles were taken. The order starts anew at a reset, a taken sync and an
+accepted write of ``LATE_LIMIT``, ``LEAD`` or ``TICK``, because the block is
+idle then and the time base may change. The merge holds a single back only
+until no single that could come before it can still arrive. A single with an extended time ``t`` is
 released once every stream has either a stored single after it in this order,
 or a bound above ``t``. The bound of a stream with no stored single rises with
 ``now - LATE_LIMIT - P_WAIT*TICK``, so an idle stream never holds the merge
@@ -284,8 +286,9 @@ While ``ENABLE`` is 0 the ports take singles and drop them. Clearing
 merge out as ``now`` advances, every prompt and delayed group closes, and
 every record leaves. ``STATUS.IDLE`` is 1 when no single, group, opener or
 record is held anywhere in the block and ``m_axis_tvalid`` is low. With the
-sink ready a drain takes about ``(LATE_LIMIT + DELAY + WINDOW)/TICK +
-LAT_FIXED`` cycles.
+sink ready and nothing held back by an earlier stall, a drain takes about
+``(LATE_LIMIT + DELAY + WINDOW)/TICK + LAT_FIXED`` cycles. Singles and records
+left by a stall add about one cycle per single and two per record.
 
 Sync
 ~~~~
@@ -312,10 +315,12 @@ counters, and the sum of ``CNT_STORED[s]`` equals ``CNT_MERGED`` plus the
 stored singles not yet merged. A single counts in ``CNT_TAKEN`` in its take
 cycle, in a drop counter of cause disabled or buffer in its take cycle, and in
 a discard counter, ``CNT_DROP_REGION`` or ``CNT_STORED[s]`` when it is checked,
-within ``P_WAIT`` cycles of its take. A closed delayed group can be counted a
-few cycles after its close while traffic goes on, because one single can close
-several openers in one cycle, and the delayed group counters are exact
-whenever ``STATUS.IDLE`` is 1.
+within ``P_WAIT`` cycles of its take. A closed delayed group can be counted in
+``CNT_DELAYED_LONE``, ``CNT_DELAYED_PAIRS``, ``CNT_DELAYED_MULTIPLES`` and
+``CNT_DELAYED_OVERFLOW`` some cycles after its close while traffic goes on,
+because one single can close several openers in one cycle. These four
+counters are exact whenever ``STATUS.IDLE`` is 1. ``CNT_DELAYED_REFUSED`` and
+``CNT_DELAYED_RECORDS`` do not lag.
 
 Record latency
 --------------
@@ -327,14 +332,23 @@ cycle with ``now(C0) - LATE_LIMIT > close``. With ``m_axis_tready`` high from
 
 ``C0 + LAT_FIXED + S + 2*Q + O``
 
-where, over the interval ``[close - LAT_FIXED*TICK, close]``, ``S`` is the
-number of merged singles with a time in it, ``Q`` the number of other records
-of either kind whose group closes in it (its own group's earlier records
-included), and ``O`` the number of openers whose delayed window closes in it.
+where ``S`` is the number of singles merged, ``Q`` the number of other records
+sent and ``O`` the number of delayed groups closed in the cycles from ``C0``
+until the record leaves. Every cycle past ``LAT_FIXED`` is therefore spent on
+other work, so the block never holds a record while it idles. The bound holds
+while ``TICK`` and the configuration do not change and no sync is taken, and
+the block's bound checker checks it on every group.
+
+When the sink has been ready since reset and the input stays within the
+merge rate, the work after ``C0`` is the traffic near the group, and the bound
+can be read from the ports. ``S`` is then the number of merged singles with a
+time in ``[close - LAT_FIXED*TICK, close]``, ``Q`` the number of other records
+of either kind whose group closes in that interval (its own group's earlier
+records included), and ``O`` the number of openers whose delayed window
+closes in it. The testbench checks this form on every record of such a run.
 For a lone prompt pair with no other single near it, ``S`` is 2 and ``Q`` and
 ``O`` are 0, so its record leaves at most 134 cycles after ``C0`` at the
-default build, which is 349 ns at 384 MHz. The bound holds while
-``TICK`` and the configuration do not change and no sync is taken.
+default build, which is 349 ns at 384 MHz.
 
 Reset
 -----

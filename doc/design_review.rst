@@ -236,3 +236,72 @@ Review of the finished RTL
      - ``make lint`` reads the checkers at every build, and every bind names
        its ports.
      - ``make lint``
+
+Coincidence processor
+---------------------
+
+The plan of the coincidence processor was reviewed before its RTL was
+written, by a reviewer who had only the requirements, the plan and the
+Thyone-PET record layout. Test names in this section are case files in
+``dv/tests/cases/coin`` run by ``make test`` (``test-coin-top``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A port that lowered ``tready`` while its region was full held a
+       single for 7,500 cycles. Its 20-bit lag then passed the late check,
+       it was extended to ``2**20`` LSB after the photon, and the stream's
+       next good singles became order errors.
+     - serious
+     - Every port is ready in every cycle out of reset, and a single that
+       finds its buffer or region full, or the block disabled, is dropped
+       and counted per stream.
+     - ``stall_wrap`` (sink stalled until every region fills, sources going
+       on past ``2**20`` LSB, every take cycle checked), ``region_full``
+   * - A delayed group of an opener and a true pair X, Y inside its window
+       gave the record (X, Y), so a true coincidence also left as a delayed
+       record.
+     - serious
+     - A delayed record always pairs the opener with one delayed member, and
+       the policies are defined on that basis.
+     - ``policies`` (a true pair inside a delayed window under each policy)
+   * - A sync that moved ``now`` back left every last accepted time on the
+       old time base, so every later single was an order error. A forward
+       jump past ``2**39`` and a raised ``LATE_LIMIT`` failed the same way.
+     - serious
+     - A reset, a taken sync and an accepted write of ``LATE_LIMIT``,
+       ``LEAD`` or ``TICK`` forget every last accepted time and reload every
+       floor.
+     - ``sync_jump``
+   * - The root bound passed a key that the root had popped while the units
+       stalled under a multiple, so a group closed early, the pair was lost
+       and two delayed windows overlapped.
+     - serious
+     - Groups close on the closing bound, the smaller of the root bound and
+       the time of every key popped and not yet taken.
+     - ``closing_bound`` (second single popped during an ``ALL_PAIRS``
+       stall, and in the payload stage when the bound rises)
+   * - A stream that sent a discarded single every cycle always had a single
+       in its port, so its floor never rose and the whole merge stopped.
+     - serious
+     - The floor rises to ``now - LATE_LIMIT - P_WAIT*TICK`` whenever the
+       stream has no stored single in its read path, whatever waits in the
+       port.
+     - ``discard_stream`` (latency bound checked on every record)
+   * - Rules that join registers, checked on each write, refused a legal
+       change of ``WINDOW`` and ``DELAY`` in either write order.
+     - minor
+     - The joint rules are checked when ``ENABLE`` is set, refused with
+       ``pslverr`` and a status bit per rule.
+     - ``joint_rules``
+   * - Multiples were counted per group, so the merged count could not be
+       reconciled with the groups.
+     - minor
+     - ``CNT_MEMBERS`` counts the members of closed prompt groups, and the
+       snapshot copies the open group's size.
+     - ``snapshots``, identity assertions in ``thy_coin_ctrl_chk``
