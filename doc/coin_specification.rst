@@ -333,8 +333,8 @@ cycle with ``now(C0) - LATE_LIMIT > close``. With ``m_axis_tready`` high from
 ``C0 + LAT_FIXED + S + 2*Q + O``
 
 where ``S`` is the number of singles merged, ``Q`` the number of other records
-sent and ``O`` the number of delayed groups closed in the cycles from ``C0``
-until the record leaves. Every cycle past ``LAT_FIXED`` is therefore spent on
+sent and pair lookups refused, and ``O`` the number of delayed groups closed
+in the cycles from ``C0`` until the record leaves. Every cycle past ``LAT_FIXED`` is therefore spent on
 other work, so the block never holds a record while it idles. The bound holds
 while ``TICK`` and the configuration do not change and no sync is taken, and
 the block's bound checker checks it on every group.
@@ -343,8 +343,8 @@ When the sink has been ready since reset and the input stays within the
 merge rate, the work after ``C0`` is the traffic near the group, and the bound
 can be read from the ports. ``S`` is then the number of merged singles with a
 time in ``[close - LAT_FIXED*TICK, close]``, ``Q`` the number of other records
-of either kind whose group closes in that interval (its own group's earlier
-records included), and ``O`` the number of openers whose delayed window
+and refused lookups of either kind whose group closes in that interval (its
+own group's included), and ``O`` the number of openers whose delayed window
 closes in it. The testbench checks this form on every record of such a run.
 For a lone prompt pair with no other single near it, ``S`` is 2 and ``Q`` and
 ``O`` are 0, so its record leaves at most 134 cycles after ``C0`` at the

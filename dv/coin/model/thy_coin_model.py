@@ -752,7 +752,7 @@ class Session:
         self.closed[group.kind].append(group)
         self.close_times[group.kind].append(group.close)
         sums = self.record_sums[group.kind]
-        sums.append(sums[-1] + len(group.records))
+        sums.append(sums[-1] + len(group.records) + group.refused)
         self.groups.append(group)
 
     def prompt_pairs(self, kept):
