@@ -245,6 +245,15 @@ written, by a reviewer who had only the requirements, the plan and the
 Thyone-PET record layout. Test names in this section are case files in
 ``dv/tests/cases/coin`` run by ``make test`` (``test-coin-top``).
 
+Each serious finding's case was also run at the default build against a copy
+of the RTL with its fix taken out, and failed there on the reference model's
+check: ``stall_wrap`` on the take cycles of a port whose ``tready`` fell with a
+full buffer, and on the ready assertion with a full region; ``policies`` on
+delayed records that paired the true pair; ``sync_jump`` on the records and
+``STATUS`` reads after a backward sync; ``closing_bound`` on a multiple that
+closed one member short; ``discard_stream`` on records up to 2,391 cycles past
+the latency bound. The product RTL passes every one of them.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 8 34 28
@@ -262,7 +271,8 @@ Thyone-PET record layout. Test names in this section are case files in
        finds its buffer or region full, or the block disabled, is dropped
        and counted per stream.
      - ``stall_wrap`` (sink stalled until every region fills, sources going
-       on past ``2**20`` LSB, every take cycle checked), ``region_full``
+       on past ``2**20`` LSB, then two streams bursting into full port
+       buffers, every take cycle checked), ``region_full``
    * - A delayed group of an opener and a true pair X, Y inside its window
        gave the record (X, Y), so a true coincidence also left as a delayed
        record.
@@ -277,7 +287,8 @@ Thyone-PET record layout. Test names in this section are case files in
      - A reset, a taken sync and an accepted write of ``LATE_LIMIT``,
        ``LEAD`` or ``TICK`` forget every last accepted time and reload every
        floor.
-     - ``sync_jump``
+     - ``sync_jump`` (forward past ``2**39``, and backward by less than
+       ``2**39`` with no time register written)
    * - The root bound passed a key that the root had popped while the units
        stalled under a multiple, so a group closed early, the pair was lost
        and two delayed windows overlapped.

@@ -72,6 +72,13 @@ def build(test):
         test.single(cycle, first, time=time, **test.random_payload())
         test.single(cycle + 2, (first + 1) % n, time=time + 50, **test.random_payload())
         cycle += 12
+
+    # Two streams at a single a cycle each, more than one grant a cycle can drain
+    time = test.now(cycle) - 20000
+    for step in range(8):
+        test.single(cycle + step, 0, time=time + 100 * step, **test.random_payload())
+        test.single(cycle + step, 1, time=time + 100 * step + 50, **test.random_payload())
+    cycle += 40
     test.finish(cycle + 20, limit=60000)
     test.watchdog = 0
 
@@ -82,3 +89,4 @@ def check(test, run):
     assert "late" not in verdicts and "order" not in verdicts, verdicts
     full = {s.stream for s in run.singles if s.verdict == "region"}
     assert full == set(range(test.build.n_streams)), f"regions never full: {full}"
+    assert verdicts.get("buffer", 0) > 0, verdicts

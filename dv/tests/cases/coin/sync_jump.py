@@ -39,6 +39,10 @@ def build(test):
     test.sync(access, value)
     cycle = traffic(test, access + 2)
 
+    # Backwards by less than 2**39, with no time register written near the sync
+    cycle = test.resync(cycle, (test.now(cycle) - 5000000) & MASK40)
+    cycle = traffic(test, cycle)
+
     # A TICK write and a sync in one cycle, then a raised LATE_LIMIT
     after = test.quiesce(cycle)
     access = test.write(after, "TICK", 100)
