@@ -16,6 +16,7 @@ BUILD_ERROR = 3
 TIMEOUT = 124
 DEFAULT_PARAMS = "8,32,7,4"
 TEST_NAME = re.compile(r"^top:(\w+)(?:@(\d+,\d+,\d+,\d+))?(?:\*(\d+))?$")
+COIN_NAME = re.compile(r"^coin:(\w+)@(default|small|odd|large)$")
 
 
 def parse_test(test):
@@ -27,7 +28,18 @@ def parse_test(test):
     return case, params or DEFAULT_PARAMS, int(seeds) if seeds else 0
 
 
+def parse_coin(test):
+    """Return (case, build) of a coincidence processor test name."""
+    match = COIN_NAME.match(test)
+    if not match:
+        raise SystemExit(f"mutants: unknown test {test}")
+    return match.groups()
+
+
 def case_folder(test, cases):
+    if test.startswith("coin:"):
+        case, build = parse_coin(test)
+        return cases / "coin" / f"{case}.{build}"
     case, params, _ = parse_test(test)
     return cases / (case if params == DEFAULT_PARAMS else f"{case}.{params.replace(',', '_')}")
 
@@ -81,6 +93,16 @@ def run_test(test, rtl_dir, out, cases, log):
     if test == "knn_unit":
         command = ["bash", str(ROOT / "dv/unit/knn/run.sh"), "--rtl", str(rtl_dir), "--build", "default",
                    "--scale", "1", "--build-dir", str(out / "knn")]
+        return run_logged(command, env, log)
+
+    # Play a coincidence processor case at its build
+    if test.startswith("coin:"):
+        _, build = parse_coin(test)
+        command = [sys.executable, str(ROOT / "dv/coin/tb/run_tests.py"), "--defs", build, "--quick",
+                   "--build", str(out / "coin_tb"), "--out", str(out / "coin_tests"),
+                   str(case_folder(test, cases))]
+        log.write(f"mutants: {test}\n")
+        log.flush()
         return run_logged(command, env, log)
 
     # Play a top-level case once, or over seeds 1 to N when the name ends in *N
@@ -152,7 +174,7 @@ def run_one(row, number, out_root, catchers, proofs):
 def run_baseline(test, out_root):
     """Run a drawn or catcher test on the product RTL, where it must pass."""
     work = out_root / "baseline"
-    name = test[4:].replace("@", ".").replace(",", "_").replace("*", ".x") if test != "knn_unit" else test
+    name = test.split(":", 1)[-1].replace("@", ".").replace(",", "_").replace("*", ".x")
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with open(work / f"{name}.log", "w") as log:
@@ -224,6 +246,12 @@ def main():
         print(f"mutants: generating {case} at {params}", flush=True)
         subprocess.run([sys.executable, str(ROOT / "dv/model/gen_tests.py"), case, "--params", params,
                         "--out", str(folder)], cwd=ROOT, check=True, stdout=subprocess.DEVNULL)
+    for test in sorted(test for test in wanted if test.startswith("coin:")):
+        case, build = parse_coin(test)
+        print(f"mutants: generating {case} at the {build} coincidence build", flush=True)
+        subprocess.run([sys.executable, str(ROOT / "dv/coin/model/gen_tests.py"), case, "--build", build,
+                        "--out", str(case_folder(test, cases))], cwd=ROOT, check=True,
+                       stdout=subprocess.DEVNULL)
     # A kill counts only when the same test passes on the product RTL
     baselines = sorted({row[8] for row in rows} | {catchers[row[0]] for row in rows if row[0] in catchers})
     print(f"mutants: {len(rows)} rows, {len(baselines)} baselines, {args.jobs} jobs", flush=True)
