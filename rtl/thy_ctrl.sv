@@ -11,12 +11,12 @@ module thy_ctrl
     // verilator lint_off UNUSEDSIGNAL // bits 1:0 are ignored
     input  logic               [APB_ADDR_W-1:0] paddr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic               [          31:0] pwdata,
-    input  logic               [           3:0] pstrb,
+    input  logic               [APB_DATA_W-1:0] pwdata,
+    input  logic               [APB_STRB_W-1:0] pstrb,
     // verilator lint_off UNUSEDSIGNAL // protection is ignored
-    input  logic               [           2:0] pprot,
+    input  logic               [APB_PROT_W-1:0] pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic               [          31:0] prdata,
+    output logic               [APB_DATA_W-1:0] prdata,
     output logic                                pready,
     output logic                                pslverr,
     output logic                                m_axis_tvalid,
@@ -35,7 +35,8 @@ module thy_ctrl
 
   localparam int unsigned EVENT_COUNTERS = COUNTERS - 1;
   localparam int unsigned CREDIT_COUNT_W = $clog2(CREDITS + 1);
-  localparam int unsigned WORD_W = APB_ADDR_W - 2;
+  localparam int unsigned BYTE_SEL_W = $clog2(APB_STRB_W);
+  localparam int unsigned WORD_W = APB_ADDR_W - BYTE_SEL_W;
   localparam logic [ENERGY_FIELD_W-1:0] E_HIGH_RESET = '1;
   localparam logic [KCODE_W-1:0] KCODE_CAP = KCODE_W'(KLOG_MAX);
 
@@ -52,10 +53,11 @@ module thy_ctrl
   localparam int unsigned CNT_RECENTERED = 9;
 
   // Merge a write into a register byte by byte
-  function automatic logic [31:0] merge_bytes(
-      input logic [31:0] old_value, input logic [31:0] new_value, input logic [3:0] strobe);
-    logic [31:0] merged;
-    for (int lane = 0; lane < 4; lane++) begin
+  function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_value,
+                                                        input logic [APB_DATA_W-1:0] new_value,
+                                                        input logic [APB_STRB_W-1:0] strobe);
+    logic [APB_DATA_W-1:0] merged;
+    for (int lane = 0; lane < APB_STRB_W; lane++) begin
       merged[8*lane+:8] = strobe[lane] ? new_value[8*lane+:8] : old_value[8*lane+:8];
     end
     return merged;
@@ -64,7 +66,7 @@ module thy_ctrl
   // Match a register offset
   function automatic logic is_register(input logic [WORD_W-1:0] word,
                                        input logic [APB_ADDR_W-1:0] offset);
-    return {word, 2'b00} == offset;
+    return {word, BYTE_SEL_W'(0)} == offset;
   endfunction
 
   // Ready one cycle after reset ends
@@ -89,9 +91,9 @@ module thy_ctrl
 
   assign access = psel && penable && pready;
   assign write_access = access && pwrite;
-  assign word = paddr[APB_ADDR_W-1:2];
-  assign counter_window = (word >= REG_CNT_ACCEPTED[APB_ADDR_W-1:2]) &&
-                          (word <= REG_SNAP_IN_FLIGHT[APB_ADDR_W-1:2]);
+  assign word = paddr[APB_ADDR_W-1:BYTE_SEL_W];
+  assign counter_window = (word >= REG_CNT_ACCEPTED[APB_ADDR_W-1:BYTE_SEL_W]) &&
+                          (word <= REG_SNAP_IN_FLIGHT[APB_ADDR_W-1:BYTE_SEL_W]);
   assign mapped = is_register(
       word, REG_ID
   ) || is_register(
@@ -128,8 +130,8 @@ module thy_ctrl
   logic [ENERGY_FIELD_W-1:0] e_low_merged;
   logic [ENERGY_FIELD_W-1:0] e_high_merged;
 
-  assign e_low_merged  = ENERGY_FIELD_W'(merge_bytes(32'(e_low_shadow), pwdata, pstrb));
-  assign e_high_merged = ENERGY_FIELD_W'(merge_bytes(32'(e_high_shadow), pwdata, pstrb));
+  assign e_low_merged  = ENERGY_FIELD_W'(merge_bytes(APB_DATA_W'(e_low_shadow), pwdata, pstrb));
+  assign e_high_merged = ENERGY_FIELD_W'(merge_bytes(APB_DATA_W'(e_high_shadow), pwdata, pstrb));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,29 +229,29 @@ module thy_ctrl
   );
 
   // Counters
-  logic [EVENT_COUNTERS-1:0][1:0] step;
-  logic [31:0] in_flight;
+  logic [EVENT_COUNTERS-1:0][COUNTER_STEP_W-1:0] step;
+  logic [COUNTER_W-1:0] in_flight;
   // verilator lint_off UNUSEDSIGNAL // read by the bound checker
-  logic [EVENT_COUNTERS-1:0][31:0] counter;
+  logic [EVENT_COUNTERS-1:0][COUNTER_W-1:0] counter;
   // verilator lint_on UNUSEDSIGNAL
-  logic [COUNTERS-1:0][31:0] snapped;
+  logic [COUNTERS-1:0][COUNTER_W-1:0] snapped;
 
   // Two frames of one kind can end in the same cycle
   always_comb begin
     step                    = '0;
-    step[CNT_ACCEPTED]      = 2'(count.accepted);
-    step[CNT_OUTPUT]        = 2'(record_taken);
-    step[CNT_DROP_FULL]     = 2'(count.drop_full);
+    step[CNT_ACCEPTED]      = COUNTER_STEP_W'(count.accepted);
+    step[CNT_OUTPUT]        = COUNTER_STEP_W'(record_taken);
+    step[CNT_DROP_FULL]     = COUNTER_STEP_W'(count.drop_full);
     step[CNT_DROP_LOAD]     = count.drop_load;
-    step[CNT_DROP_DISABLED] = 2'(count.drop_disabled);
-    step[CNT_ENERGY_REJECT] = 2'(verdict.valid && !verdict.accept);
-    step[CNT_ERR_LENGTH]    = 2'(count.err_length);
+    step[CNT_DROP_DISABLED] = COUNTER_STEP_W'(count.drop_disabled);
+    step[CNT_ENERGY_REJECT] = COUNTER_STEP_W'(verdict.valid && !verdict.accept);
+    step[CNT_ERR_LENGTH]    = COUNTER_STEP_W'(count.err_length);
     step[CNT_ERR_TRUNC]     = count.err_trunc;
-    step[CNT_ERR_ORDER]     = 2'(count.err_order);
-    step[CNT_RECENTERED]    = 2'(decision.valid && decision.recenter);
+    step[CNT_ERR_ORDER]     = COUNTER_STEP_W'(count.err_order);
+    step[CNT_RECENTERED]    = COUNTER_STEP_W'(decision.valid && decision.recenter);
   end
 
-  assign in_flight = 32'(count.level) + 32'(credits_used);
+  assign in_flight = COUNTER_W'(count.level) + COUNTER_W'(credits_used);
 
   thy_ctrl_count #(
       .EVENT_COUNTERS(EVENT_COUNTERS)
@@ -264,20 +266,20 @@ module thy_ctrl
   );
 
   // Register read
-  logic [31:0] read_value;
+  logic [APB_DATA_W-1:0] read_value;
   logic [$clog2(COUNTERS)-1:0] counter_index;
 
-  assign counter_index = $clog2(COUNTERS)'(word - REG_CNT_ACCEPTED[APB_ADDR_W-1:2]);
+  assign counter_index = $clog2(COUNTERS)'(word - REG_CNT_ACCEPTED[APB_ADDR_W-1:BYTE_SEL_W]);
 
   always_comb begin
     read_value = '0;
     if (is_register(word, REG_ID)) begin
       read_value = ID_VALUE;
     end else if (is_register(word, REG_PARAM)) begin
-      read_value[3:0]   = 4'(CH_SIDE);
-      read_value[9:4]   = 6'(GRID);
-      read_value[13:10] = 4'(WIN);
-      read_value[16:14] = 3'(DOI_BINS);
+      read_value[PARAM_CH_SIDE_LSB+:PARAM_CH_SIDE_W] = PARAM_CH_SIDE_W'(CH_SIDE);
+      read_value[PARAM_GRID_LSB+:PARAM_GRID_W] = PARAM_GRID_W'(GRID);
+      read_value[PARAM_WIN_LSB+:PARAM_WIN_W] = PARAM_WIN_W'(WIN);
+      read_value[PARAM_DOI_BINS_LSB+:PARAM_DOI_BINS_W] = PARAM_DOI_BINS_W'(DOI_BINS);
     end else if (is_register(word, REG_CTRL)) begin
       read_value[CTRL_ENABLE]   = enable_shadow;
       read_value[CTRL_LOAD_REQ] = load_request;
@@ -295,8 +297,8 @@ module thy_ctrl
     end else if (is_register(word, REG_CFG_E_HIGH)) begin
       read_value[ENERGY_FIELD_W-1:0] = e_high_shadow;
     end else if (is_register(word, REG_ACTIVE)) begin
-      read_value[0] = enable_active;
-      read_value[4+:KCODE_W] = kcode_active;
+      read_value[ACTIVE_ENABLE] = enable_active;
+      read_value[ACTIVE_KCODE_LSB+:KCODE_W] = kcode_active;
     end else if (counter_window) begin
       read_value = snapped[counter_index];
     end

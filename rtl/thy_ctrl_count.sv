@@ -5,17 +5,17 @@ module thy_ctrl_count
 #(
     parameter int unsigned EVENT_COUNTERS = COUNTERS - 1
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic [EVENT_COUNTERS-1:0][ 1:0] step,
-    input  logic [              31:0]       in_flight,
-    input  logic                            snapshot,
-    output logic [EVENT_COUNTERS-1:0][31:0] live,
-    output logic [      COUNTERS-1:0][31:0] snapped
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic [EVENT_COUNTERS-1:0][COUNTER_STEP_W-1:0] step,
+    input  logic [     COUNTER_W-1:0]                     in_flight,
+    input  logic                                          snapshot,
+    output logic [EVENT_COUNTERS-1:0][     COUNTER_W-1:0] live,
+    output logic [      COUNTERS-1:0][     COUNTER_W-1:0] snapped
 );
 
   // Running counters
-  logic [EVENT_COUNTERS-1:0][31:0] count_q;
+  logic [EVENT_COUNTERS-1:0][COUNTER_W-1:0] count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -30,7 +30,7 @@ module thy_ctrl_count
   assign live = count_q;
 
   // Copy the values that stood at the start of the access cycle
-  logic [COUNTERS-1:0][31:0] snap_q;
+  logic [COUNTERS-1:0][COUNTER_W-1:0] snap_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,38 +3,39 @@
 module thy_ingest_cal
   import thy_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  logic                                     show,
-    input  logic                                     show_first,
-    input  logic                                     show_last,
-    input  logic       [   BEAT_W-1:0]               show_beat,
-    input  logic       [   SLOT_W-1:0]               show_slot,
-    input  logic       [   AXIS_W-1:0]               tdata,
-    input  logic       [    LANES-1:0]               tuser_hit,
-    input  thy_evcfg_t                               live_cfg,
-    output logic                                     beat_valid,
-    output logic                                     beat_first,
-    output logic                                     beat_last,
-    output logic       [   BEAT_W-1:0]               beat_index,
-    output logic       [   SLOT_W-1:0]               beat_slot,
-    output logic       [    LANES-1:0][CHARGE_W-1:0] beat_charge,
-    output logic       [    LANES-1:0]               beat_sat,
-    output logic       [    LANES-1:0][ STAMP_W-1:0] beat_stamp,
-    output logic       [    LANES-1:0]               beat_hit,
-    output thy_evcfg_t                               beat_cfg,
-    output logic       [     N_CH-1:0]               channel_mask,
-    input  logic                                     table_req,
-    input  logic                                     table_we,
-    input  logic       [TBL_IDX_W-1:0]               table_index,
-    input  logic       [         63:0]               table_wdata,
-    output logic       [         63:0]               table_rdata
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic                                      show,
+    input  logic                                      show_first,
+    input  logic                                      show_last,
+    input  logic       [    BEAT_W-1:0]               show_beat,
+    input  logic       [    SLOT_W-1:0]               show_slot,
+    input  logic       [    AXIS_W-1:0]               tdata,
+    input  logic       [     LANES-1:0]               tuser_hit,
+    input  thy_evcfg_t                                live_cfg,
+    output logic                                      beat_valid,
+    output logic                                      beat_first,
+    output logic                                      beat_last,
+    output logic       [    BEAT_W-1:0]               beat_index,
+    output logic       [    SLOT_W-1:0]               beat_slot,
+    output logic       [     LANES-1:0][CHARGE_W-1:0] beat_charge,
+    output logic       [     LANES-1:0]               beat_sat,
+    output logic       [     LANES-1:0][ STAMP_W-1:0] beat_stamp,
+    output logic       [     LANES-1:0]               beat_hit,
+    output thy_evcfg_t                                beat_cfg,
+    output logic       [      N_CH-1:0]               channel_mask,
+    input  logic                                      table_req,
+    input  logic                                      table_we,
+    input  logic       [ TBL_IDX_W-1:0]               table_index,
+    input  logic       [TBL_DATA_W-1:0]               table_wdata,
+    output logic       [TBL_DATA_W-1:0]               table_rdata
 );
 
-  localparam int unsigned LANE_IDX_W = BEAT_W + 2;
+  localparam int unsigned LANE_IDX_W = BEAT_W + LANE_SEL_W;
   localparam int unsigned DIFF_W = CHARGE_W;
   localparam int unsigned PROD_W = DIFF_W + GAIN_W;
-  localparam int unsigned ROUND_W = PROD_W - 15;
+  localparam int unsigned GAIN_FRAC_W = 15;
+  localparam int unsigned ROUND_W = PROD_W - GAIN_FRAC_W;
   localparam logic [CHARGE_W-1:0] CHARGE_MAX = '1;
 
   // Table word fields
@@ -48,7 +49,7 @@ module thy_ingest_cal
 
   logic table_read_q;
   logic [CH_W-1:0] table_index_q;
-  logic [63:0] table_word;
+  logic [TBL_DATA_W-1:0] table_word;
 
   // Lookup for the incoming beat
   logic [LANES-1:0][PED_W-1:0] look_pedestal;
@@ -142,7 +143,7 @@ module thy_ingest_cal
   // Select the table row of the incoming beat
   for (genvar lane = 0; lane < LANES; lane++) begin : g_look
     logic [LANE_IDX_W-1:0] channel;
-    assign channel = {show_beat, 2'(lane)};
+    assign channel = {show_beat, LANE_SEL_W'(lane)};
 
     always_comb begin
       look_pedestal[lane] = '0;
@@ -178,8 +179,8 @@ module thy_ingest_cal
       s1_mask <= look_mask;
       s1_hit <= tuser_hit;
       for (int lane = 0; lane < LANES; lane++) begin
-        s1_charge[lane] <= tdata[32*lane+:CHARGE_W];
-        s1_stamp[lane]  <= tdata[32*lane+CHARGE_W+:STAMP_W];
+        s1_charge[lane] <= tdata[AXIS_LANE_W*lane+:CHARGE_W];
+        s1_stamp[lane]  <= tdata[AXIS_LANE_W*lane+CHARGE_W+:STAMP_W];
       end
     end
     if (show && show_first) begin
@@ -227,7 +228,8 @@ module thy_ingest_cal
   // Round the Q1.15 product
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      s2_rounded[lane] = s2_product[lane][PROD_W-1:15] + ROUND_W'(s2_product[lane][14]);
+      s2_rounded[lane] = s2_product[lane][PROD_W-1:GAIN_FRAC_W]
+          + ROUND_W'(s2_product[lane][GAIN_FRAC_W-1]);
     end
   end
 

@@ -3,34 +3,34 @@
 module thy_ingest_frame
   import thy_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    beat_take,
-    input  logic [     CHNUM_W-1:0] beat_channel,
-    input  logic                    beat_tlast,
-    input  logic                    enable,
-    input  logic                    load_gate,
-    input  logic                    reject_release,
-    input  logic [      SLOT_W-1:0] reject_slot,
-    input  logic                    launch_release,
-    input  logic [      SLOT_W-1:0] launch_slot,
-    output logic                    show,
-    output logic                    show_first,
-    output logic                    show_last,
-    output logic [      BEAT_W-1:0] show_beat,
-    output logic [      SLOT_W-1:0] show_slot,
-    output logic                    open_new,
-    output logic                    open_handoff,
-    output logic [      SLOT_W-1:0] open_slot,
-    output logic [QUEUE_EVENTS-1:0] slot_busy,
-    output logic [     LEVEL_W-1:0] level,
-    output logic                    cnt_accepted,
-    output logic                    cnt_drop_full,
-    output logic [             1:0] cnt_drop_load,
-    output logic                    cnt_drop_disabled,
-    output logic                    cnt_err_length,
-    output logic [             1:0] cnt_err_trunc,
-    output logic                    cnt_err_order
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      beat_take,
+    input  logic [       CHNUM_W-1:0] beat_channel,
+    input  logic                      beat_tlast,
+    input  logic                      enable,
+    input  logic                      load_gate,
+    input  logic                      reject_release,
+    input  logic [        SLOT_W-1:0] reject_slot,
+    input  logic                      launch_release,
+    input  logic [        SLOT_W-1:0] launch_slot,
+    output logic                      show,
+    output logic                      show_first,
+    output logic                      show_last,
+    output logic [        BEAT_W-1:0] show_beat,
+    output logic [        SLOT_W-1:0] show_slot,
+    output logic                      open_new,
+    output logic                      open_handoff,
+    output logic [        SLOT_W-1:0] open_slot,
+    output logic [  QUEUE_EVENTS-1:0] slot_busy,
+    output logic [       LEVEL_W-1:0] level,
+    output logic                      cnt_accepted,
+    output logic                      cnt_drop_full,
+    output logic [COUNTER_STEP_W-1:0] cnt_drop_load,
+    output logic                      cnt_drop_disabled,
+    output logic                      cnt_err_length,
+    output logic [COUNTER_STEP_W-1:0] cnt_err_trunc,
+    output logic                      cnt_err_order
 );
 
   typedef enum logic [1:0] {
@@ -95,7 +95,7 @@ module thy_ingest_frame
 
   // Decode the beat
   assign channel_zero = (beat_channel == '0);
-  assign channel_expected = (beat_channel == CHNUM_W'({beat_q, 2'b00}));
+  assign channel_expected = (beat_channel == CHNUM_W'({beat_q, LANE_SEL_W'(0)}));
   assign final_beat = (beat_q == LAST_BEAT);
 
   // Classify a channel-0 beat
@@ -213,10 +213,10 @@ module thy_ingest_frame
   // Count frame outcomes
   assign cnt_accepted = new_frame || orphan;
   assign cnt_drop_full = new_full;
-  assign cnt_drop_load = 2'(abort) + 2'(new_load);
+  assign cnt_drop_load = COUNTER_STEP_W'(abort) + COUNTER_STEP_W'(new_load);
   assign cnt_drop_disabled = new_disabled;
   assign cnt_err_length = new_length || cont_length;
-  assign cnt_err_trunc = 2'(old_cut) + 2'(new_trunc) + 2'(cont_trunc);
+  assign cnt_err_trunc = COUNTER_STEP_W'(old_cut) + COUNTER_STEP_W'(new_trunc) + COUNTER_STEP_W'(cont_trunc);
   assign cnt_err_order = orphan || cont_order;
 
 endmodule

@@ -37,10 +37,11 @@ module thy_ingest_queue
 );
 
   localparam int unsigned QROW_W = N_CH * CHARGE_W;
+  localparam int unsigned SAT_BEAT_W = $clog2(LANES + 1);
 
   logic [SATCNT_W-1:0] sat_running_q;
   logic [SATCNT_W-1:0] sat_total;
-  logic [2:0] sat_beat;
+  logic [SAT_BEAT_W-1:0] sat_beat;
 
   logic [KCODE_W-1:0] kcode_slot[QUEUE_EVENTS];
   logic [SATCNT_W-1:0] sat_slot[QUEUE_EVENTS];
@@ -60,7 +61,7 @@ module thy_ingest_queue
   always_comb begin
     sat_beat = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      sat_beat = sat_beat + 3'(beat_sat[lane]);
+      sat_beat = sat_beat + SAT_BEAT_W'(beat_sat[lane]);
     end
   end
 

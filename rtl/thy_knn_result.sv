@@ -21,9 +21,13 @@ module thy_knn_result
   localparam int unsigned KLOG_W = $clog2(KLOG_MAX + 1);
   localparam int unsigned SUM_W = $clog2(K_MAX * GRID);
   localparam int unsigned SUM_DOI_W = $clog2(K_MAX * DOI_BINS + 1);
-  localparam int unsigned DOI_NUM_W = SUM_DOI_W + 4;
-  localparam int unsigned PRODUCT_W = SUM_W + 18;
-  localparam logic [17:0] POS_SCALE = 18'(2 * PITCH_Q);
+  localparam int unsigned DOI_NUM_W = SUM_DOI_W + DOI_FRAC_W;
+  localparam int unsigned SCALE_W = 18;
+  localparam int unsigned PRODUCT_W = SUM_W + SCALE_W;
+  localparam logic [SCALE_W-1:0] POS_SCALE = SCALE_W'(2 * PITCH_Q);
+
+  // The sums use twice the pitch to reach the grid-point centre, so the shift is one bit longer
+  localparam int unsigned POS_SHIFT = PITCH_FRAC_W - POS_FRAC_W + 1;
 
   typedef logic [PRODUCT_W-1:0] product_t;
   typedef product_t [KLOG_MAX:0] round_table_t;
@@ -33,7 +37,7 @@ module thy_knn_result
   function automatic round_table_t round_table();
     round_table_t table_out;
     for (int klog = 0; klog <= KLOG_MAX; klog++) begin
-      table_out[klog] = product_t'((PITCH_Q << klog) + (1 << (klog + 6)));
+      table_out[klog] = product_t'((PITCH_Q << klog) + (1 << (klog + POS_SHIFT - 1)));
     end
     return table_out;
   endfunction
@@ -96,13 +100,13 @@ module thy_knn_result
   always_ff @(posedge clk) begin
     product_x_q <= product_t'(sum_x_q) * product_t'(POS_SCALE);
     product_y_q <= product_t'(sum_y_q) * product_t'(POS_SCALE);
-    doi_num_q   <= {sum_doi_q, 4'((1 << klog_q) >> 1)};
+    doi_num_q   <= {sum_doi_q, DOI_FRAC_W'((1 << klog_q) >> 1)};
   end
 
   // Round and divide by k
   always_ff @(posedge clk) begin
-    result.pos_x <= POS_W'((product_x_q + POS_ROUND[klog_q]) >> (klog_q + 7));
-    result.pos_y <= POS_W'((product_y_q + POS_ROUND[klog_q]) >> (klog_q + 7));
+    result.pos_x <= POS_W'((product_x_q + POS_ROUND[klog_q]) >> (int'(klog_q) + POS_SHIFT));
+    result.pos_y <= POS_W'((product_y_q + POS_ROUND[klog_q]) >> (int'(klog_q) + POS_SHIFT));
     result.doi   <= DOI_MEAN_W'(doi_num_q >> klog_q);
   end
 

@@ -36,6 +36,7 @@ package thy_pkg;
   // Channel array and frame
   localparam int unsigned N_CH = CH_SIDE * CH_SIDE;
   localparam int unsigned LANES = 4;
+  localparam int unsigned LANE_SEL_W = $clog2(LANES);
   localparam int unsigned BEATS = ceil_div(N_CH, LANES);
   localparam int unsigned CH_W = width_of(N_CH);
   localparam int unsigned SIDE_W = width_of(CH_SIDE);
@@ -65,6 +66,7 @@ package thy_pkg;
   // Library
   localparam int unsigned PAT_W = U8_W * N_CH;
   localparam int unsigned BANK_W = 256;
+  localparam int unsigned BANK_BYTES = BANK_W / 8;
   localparam int unsigned LIB_BANKS = ceil_div(PAT_W, BANK_W);
   localparam int unsigned LIB_DEPTH = GRID * GRID * DOI_BINS;
   localparam int unsigned TILE_DEPTH = 256;
@@ -89,10 +91,16 @@ package thy_pkg;
 
   // Result formats
   localparam int unsigned POS_W = 16;
+  localparam int unsigned POS_FRAC_W = 8;
   localparam int unsigned DOI_MEAN_W = 6;
+  localparam int unsigned DOI_FRAC_W = 4;
   localparam int unsigned QUALITY_FIELD_W = 25;
   localparam int unsigned NEAREST_FIELD_W = 14;
   localparam int unsigned PITCH_Q = 26214;
+  localparam int unsigned PITCH_FRAC_W = 14;
+
+  // Time
+  localparam int unsigned KEY_COUNT_W = $clog2(LANES + 1);
 
   // Fixed schedule in cycles
   localparam int unsigned LAT_CAL = 3;
@@ -120,7 +128,14 @@ package thy_pkg;
   localparam int unsigned AXI_ID_W = 4;
   localparam int unsigned AXI_ADDR_W = 24;
   localparam int unsigned AXI_DATA_W = 64;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_SIZE_W = 3;
+  localparam int unsigned AXI_BURST_W = 2;
+  localparam int unsigned AXI_RESP_W = 2;
+  localparam int unsigned PAGE_W = 12;
   localparam int unsigned TBL_IDX_W = 16;
+  localparam int unsigned TBL_DATA_W = 64;
   localparam logic [AXI_ADDR_W-1:0] REGION_LIB = 24'h00_0000;
   localparam logic [AXI_ADDR_W-1:0] REGION_CORR = 24'h40_0000;
   localparam logic [AXI_ADDR_W-1:0] REGION_OFFSET = 24'h50_0000;
@@ -135,8 +150,12 @@ package thy_pkg;
 
   // Stream widths at the ports
   localparam int unsigned AXIS_W = 128;
+  localparam int unsigned AXIS_LANE_W = AXIS_W / LANES;
   localparam int unsigned TUSER_W = 12;
   localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned APB_STRB_W = APB_DATA_W / 8;
+  localparam int unsigned APB_PROT_W = 3;
 
   // Per-pattern tags carried from coarse to knn
   typedef struct packed {
@@ -206,7 +225,16 @@ package thy_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ERR_ORDER = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RECENTERED = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_SNAP_IN_FLIGHT = 12'h068;
-  localparam logic [31:0] ID_VALUE = 32'h5448_5931;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5448_5931;
+
+  localparam int unsigned PARAM_CH_SIDE_LSB = 0;
+  localparam int unsigned PARAM_CH_SIDE_W = 4;
+  localparam int unsigned PARAM_GRID_LSB = 4;
+  localparam int unsigned PARAM_GRID_W = 6;
+  localparam int unsigned PARAM_WIN_LSB = 10;
+  localparam int unsigned PARAM_WIN_W = 4;
+  localparam int unsigned PARAM_DOI_BINS_LSB = 14;
+  localparam int unsigned PARAM_DOI_BINS_W = 3;
 
   localparam int unsigned CTRL_ENABLE = 0;
   localparam int unsigned CTRL_APPLY = 1;
@@ -220,6 +248,12 @@ package thy_pkg;
   localparam int unsigned STATUS_LEVEL_LSB = 8;
   localparam int unsigned STATUS_CREDITS_LSB = 16;
 
+  localparam int unsigned ACTIVE_ENABLE = 0;
+  localparam int unsigned ACTIVE_KCODE_LSB = 4;
+
+  // Event counters
   localparam int unsigned COUNTERS = 11;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned COUNTER_STEP_W = 2;
 
 endpackage

@@ -3,61 +3,65 @@
 module thy_ref_load
   import thy_pkg::*;
 #(
-    parameter int unsigned LIB_BANK_W = width_of(PAT_STRIDE / 32)
+    parameter int unsigned LIB_BANK_W = width_of(PAT_STRIDE / BANK_BYTES)
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    input  logic             [  AXI_ID_W-1:0]             s_axi_awid,
-    input  logic             [AXI_ADDR_W-1:0]             s_axi_awaddr,
-    input  logic             [           7:0]             s_axi_awlen,
-    input  logic             [           2:0]             s_axi_awsize,
-    input  logic             [           1:0]             s_axi_awburst,
-    input  logic                                          s_axi_awvalid,
-    output logic                                          s_axi_awready,
-    input  logic             [AXI_DATA_W-1:0]             s_axi_wdata,
-    input  logic             [           7:0]             s_axi_wstrb,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic             [   AXI_ID_W-1:0]             s_axi_awid,
+    input  logic             [ AXI_ADDR_W-1:0]             s_axi_awaddr,
+    input  logic             [  AXI_LEN_W-1:0]             s_axi_awlen,
+    input  logic             [ AXI_SIZE_W-1:0]             s_axi_awsize,
+    input  logic             [AXI_BURST_W-1:0]             s_axi_awburst,
+    input  logic                                           s_axi_awvalid,
+    output logic                                           s_axi_awready,
+    input  logic             [ AXI_DATA_W-1:0]             s_axi_wdata,
+    input  logic             [ AXI_STRB_W-1:0]             s_axi_wstrb,
     /* verilator lint_off UNUSEDSIGNAL */  // The burst length follows awlen, so wlast is not checked.
-    input  logic                                          s_axi_wlast,
+    input  logic                                           s_axi_wlast,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                          s_axi_wvalid,
-    output logic                                          s_axi_wready,
-    output logic             [  AXI_ID_W-1:0]             s_axi_bid,
-    output logic             [           1:0]             s_axi_bresp,
-    output logic                                          s_axi_bvalid,
-    input  logic                                          s_axi_bready,
-    input  logic             [  AXI_ID_W-1:0]             s_axi_arid,
-    input  logic             [AXI_ADDR_W-1:0]             s_axi_araddr,
-    input  logic             [           7:0]             s_axi_arlen,
-    input  logic             [           2:0]             s_axi_arsize,
-    input  logic             [           1:0]             s_axi_arburst,
-    input  logic                                          s_axi_arvalid,
-    output logic                                          s_axi_arready,
-    output logic             [  AXI_ID_W-1:0]             s_axi_rid,
-    output logic             [AXI_DATA_W-1:0]             s_axi_rdata,
-    output logic             [           1:0]             s_axi_rresp,
-    output logic                                          s_axi_rlast,
-    output logic                                          s_axi_rvalid,
-    input  logic                                          s_axi_rready,
-           thy_load_if.port                               load,
-           thy_table_if.host                              tbl_chan_ingest,
-           thy_table_if.host                              tbl_chan_time,
-           thy_table_if.host                              tbl_corr,
-           thy_table_if.host                              tbl_offset,
-    output logic                                          lib_en,
-    output logic                                          lib_we,
-    output logic             [LIB_BANK_W-1:0]             lib_bank,
-    output logic             [     IDX_W-1:0]             lib_index,
-    output logic             [    BANK_W-1:0]             lib_wdata,
-    input  logic             [ LIB_BANKS-1:0][BANK_W-1:0] lib_rdata
+    input  logic                                           s_axi_wvalid,
+    output logic                                           s_axi_wready,
+    output logic             [   AXI_ID_W-1:0]             s_axi_bid,
+    output logic             [ AXI_RESP_W-1:0]             s_axi_bresp,
+    output logic                                           s_axi_bvalid,
+    input  logic                                           s_axi_bready,
+    input  logic             [   AXI_ID_W-1:0]             s_axi_arid,
+    input  logic             [ AXI_ADDR_W-1:0]             s_axi_araddr,
+    input  logic             [  AXI_LEN_W-1:0]             s_axi_arlen,
+    input  logic             [ AXI_SIZE_W-1:0]             s_axi_arsize,
+    input  logic             [AXI_BURST_W-1:0]             s_axi_arburst,
+    input  logic                                           s_axi_arvalid,
+    output logic                                           s_axi_arready,
+    output logic             [   AXI_ID_W-1:0]             s_axi_rid,
+    output logic             [ AXI_DATA_W-1:0]             s_axi_rdata,
+    output logic             [ AXI_RESP_W-1:0]             s_axi_rresp,
+    output logic                                           s_axi_rlast,
+    output logic                                           s_axi_rvalid,
+    input  logic                                           s_axi_rready,
+           thy_load_if.port                                load,
+           thy_table_if.host                               tbl_chan_ingest,
+           thy_table_if.host                               tbl_chan_time,
+           thy_table_if.host                               tbl_corr,
+           thy_table_if.host                               tbl_offset,
+    output logic                                           lib_en,
+    output logic                                           lib_we,
+    output logic             [ LIB_BANK_W-1:0]             lib_bank,
+    output logic             [      IDX_W-1:0]             lib_index,
+    output logic             [     BANK_W-1:0]             lib_wdata,
+    input  logic             [  LIB_BANKS-1:0][BANK_W-1:0] lib_rdata
 );
 
   localparam int unsigned STRIDE_LOG = $clog2(PAT_STRIDE);
-  localparam int unsigned WORD_W = STRIDE_LOG - 3;
+  localparam int unsigned BYTE_SEL_W = $clog2(AXI_STRB_W);
+  localparam int unsigned LINE_LANE_W = $clog2(BANK_W / AXI_DATA_W);
+  localparam int unsigned WORD_W = STRIDE_LOG - BYTE_SEL_W;
+  localparam int unsigned BANK_SEL_W = WORD_W - LINE_LANE_W;
   localparam int unsigned END_W = AXI_ADDR_W + 1;
-  localparam logic [1:0] BURST_INCR = 2'b01;
-  localparam logic [2:0] SIZE_8 = 3'd3;
-  localparam logic [1:0] RESP_OKAY = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [AXI_BURST_W-1:0] BURST_INCR = AXI_BURST_W'(1);
+  localparam logic [AXI_SIZE_W-1:0] SIZE_8 = AXI_SIZE_W'(3);
+  localparam logic [AXI_RESP_W-1:0] RESP_OKAY = AXI_RESP_W'(0);
+  localparam logic [AXI_RESP_W-1:0] RESP_SLVERR = AXI_RESP_W'(2);
+  localparam logic [PAGE_W:0] PAGE_LAST = (PAGE_W + 1)'((1 << PAGE_W) - 1);
 
   // Region ends, one past the last entry
   localparam logic [END_W-1:0] LIB_END = END_W'(LIB_DEPTH * PAT_STRIDE);
@@ -84,54 +88,54 @@ module thy_ref_load
     ST_RDATA
   } state_e;
 
-  state_e                  state;
-  logic                    port_up;
-  logic                    aw_take;
-  logic                    ar_take;
-  logic                    write_q;
-  logic                    ready_q;
-  logic                    read_held_q;
-  logic                    read_ready_q;
-  logic   [  AXI_ID_W-1:0] read_id_q;
-  logic   [AXI_ADDR_W-1:0] read_addr_q;
-  logic   [           7:0] read_len_q;
-  logic   [           1:0] read_burst_q;
-  logic   [           2:0] read_size_q;
-  logic                    accept_q;
-  area_e                   area_q;
-  logic   [  AXI_ID_W-1:0] id_q;
-  logic   [AXI_ADDR_W-1:0] addr_q;
-  logic   [           7:0] beats_left;
-  logic   [           1:0] burst_q;
-  logic   [           2:0] size_q;
-  logic   [AXI_DATA_W-1:0] wdata_q;
-  logic   [           7:0] wstrb_q;
-  logic   [    BANK_W-1:0] line_q;
-  logic   [AXI_DATA_W-1:0] rdata_q;
-  logic                    last_beat;
-  logic                    advance;
+  state_e                   state;
+  logic                     port_up;
+  logic                     aw_take;
+  logic                     ar_take;
+  logic                     write_q;
+  logic                     ready_q;
+  logic                     read_held_q;
+  logic                     read_ready_q;
+  logic   [   AXI_ID_W-1:0] read_id_q;
+  logic   [ AXI_ADDR_W-1:0] read_addr_q;
+  logic   [  AXI_LEN_W-1:0] read_len_q;
+  logic   [AXI_BURST_W-1:0] read_burst_q;
+  logic   [ AXI_SIZE_W-1:0] read_size_q;
+  logic                     accept_q;
+  area_e                    area_q;
+  logic   [   AXI_ID_W-1:0] id_q;
+  logic   [ AXI_ADDR_W-1:0] addr_q;
+  logic   [  AXI_LEN_W-1:0] beats_left;
+  logic   [AXI_BURST_W-1:0] burst_q;
+  logic   [ AXI_SIZE_W-1:0] size_q;
+  logic   [ AXI_DATA_W-1:0] wdata_q;
+  logic   [ AXI_STRB_W-1:0] wstrb_q;
+  logic   [     BANK_W-1:0] line_q;
+  logic   [ AXI_DATA_W-1:0] rdata_q;
+  logic                     last_beat;
+  logic                     advance;
 
   // Decode of the held request
-  logic   [     END_W-1:0] first_addr;
-  logic   [     END_W-1:0] last_addr;
-  logic                    page_cross;
-  logic                    format_ok;
-  logic                    request_ok;
-  logic                    in_lib;
-  logic                    in_corr;
-  logic                    in_offset;
-  logic                    in_chan;
-  area_e                   area_next;
+  logic   [      END_W-1:0] first_addr;
+  logic   [      END_W-1:0] last_addr;
+  logic                     page_cross;
+  logic                     format_ok;
+  logic                     request_ok;
+  logic                     in_lib;
+  logic                     in_corr;
+  logic                     in_offset;
+  logic                     in_chan;
+  area_e                    area_next;
 
   // Current beat within a pattern
-  logic   [    WORD_W-1:0] word;
-  logic   [           1:0] lane;
-  logic   [    WORD_W-3:0] word_bank;
-  logic   [           7:0] keep;
-  logic   [    BANK_W-1:0] old_line;
-  logic   [AXI_DATA_W-1:0] old_lane;
-  logic   [AXI_DATA_W-1:0] table_rdata;
-  logic                    access;
+  logic   [     WORD_W-1:0] word;
+  logic   [LINE_LANE_W-1:0] lane;
+  logic   [ BANK_SEL_W-1:0] word_bank;
+  logic   [ AXI_STRB_W-1:0] keep;
+  logic   [     BANK_W-1:0] old_line;
+  logic   [ AXI_DATA_W-1:0] old_lane;
+  logic   [ TBL_DATA_W-1:0] table_rdata;
+  logic                     access;
 
   // Hold the ports closed for one cycle after reset
   always_ff @(posedge clk) begin
@@ -154,8 +158,9 @@ module thy_ref_load
   // Check the burst against the format and the address map
   assign first_addr = END_W'(addr_q);
   assign last_addr = first_addr + END_W'({beats_left, 3'b000});
-  assign page_cross = ({1'b0, addr_q[11:0]} + {2'b00, beats_left, 3'b000}) > 13'h0FFF;
-  assign format_ok = (burst_q == BURST_INCR) && (size_q == SIZE_8) && (addr_q[2:0] == 3'b000)
+  assign page_cross = ({1'b0, addr_q[PAGE_W-1:0]} + (PAGE_W + 1)'({beats_left, BYTE_SEL_W'(0)}))
+      > PAGE_LAST;
+  assign format_ok = (burst_q == BURST_INCR) && (size_q == SIZE_8) && (addr_q[BYTE_SEL_W-1:0] == '0)
       && !page_cross;
   assign in_lib = last_addr < LIB_END;
   assign in_corr = (first_addr >= END_W'(REGION_CORR)) && (last_addr < CORR_END);
@@ -176,19 +181,19 @@ module thy_ref_load
   end
 
   // Locate the beat inside its pattern
-  assign word = addr_q[3+:WORD_W];
-  assign lane = word[1:0];
-  assign word_bank = word[WORD_W-1:2];
+  assign word = addr_q[BYTE_SEL_W+:WORD_W];
+  assign lane = word[LINE_LANE_W-1:0];
+  assign word_bank = word[WORD_W-1:LINE_LANE_W];
 
   // Mask the padding bytes past the last channel
-  for (genvar j = 0; j < 8; j++) begin : g_keep
-    assign keep[j] = 32'({word, 3'(j)}) < PAT_BYTES;
+  for (genvar j = 0; j < AXI_STRB_W; j++) begin : g_keep
+    assign keep[j] = 32'({word, BYTE_SEL_W'(j)}) < PAT_BYTES;
   end
 
   always_comb begin
     old_line = '0;
     for (int bank = 0; bank < LIB_BANKS; bank++) begin
-      if (word_bank == (WORD_W - 2)'(bank)) begin
+      if (word_bank == BANK_SEL_W'(bank)) begin
         old_line = lib_rdata[bank];
       end
     end
@@ -336,7 +341,7 @@ module thy_ref_load
       size_q     <= s_axi_arsize;
     end else if (advance) begin
       addr_q     <= addr_q + AXI_ADDR_W'(8);
-      beats_left <= beats_left - 8'd1;
+      beats_left <= beats_left - AXI_LEN_W'(1);
     end
   end
 
@@ -353,14 +358,14 @@ module thy_ref_load
     if (state == ST_CAPTURE) begin
       if (area_q == AREA_LIB) begin
         line_q <= old_line;
-        for (int j = 0; j < 8; j++) begin
+        for (int j = 0; j < AXI_STRB_W; j++) begin
           if (wstrb_q[j] && keep[j]) begin
             line_q[AXI_DATA_W*lane+8*j+:8] <= wdata_q[8*j+:8];
           end
         end
       end else begin
         line_q <= BANK_W'(table_rdata);
-        for (int j = 0; j < 8; j++) begin
+        for (int j = 0; j < AXI_STRB_W; j++) begin
           if (wstrb_q[j]) begin
             line_q[8*j+:8] <= wdata_q[8*j+:8];
           end
@@ -375,7 +380,7 @@ module thy_ref_load
       rdata_q <= '0;
     end else if (state == ST_CAPTURE) begin
       if (area_q == AREA_LIB) begin
-        for (int j = 0; j < 8; j++) begin
+        for (int j = 0; j < AXI_STRB_W; j++) begin
           rdata_q[8*j+:8] <= keep[j] ? old_lane[8*j+:8] : 8'h00;
         end
       end else begin
@@ -410,22 +415,22 @@ module thy_ref_load
   // Table bus
   assign tbl_corr.req = access && (area_q == AREA_CORR);
   assign tbl_corr.we = (state == ST_WRITE);
-  assign tbl_corr.index = addr_q[3+:TBL_IDX_W];
-  assign tbl_corr.wdata = line_q[63:0];
+  assign tbl_corr.index = addr_q[BYTE_SEL_W+:TBL_IDX_W];
+  assign tbl_corr.wdata = line_q[TBL_DATA_W-1:0];
 
   assign tbl_offset.req = access && (area_q == AREA_OFFSET);
   assign tbl_offset.we = (state == ST_WRITE);
-  assign tbl_offset.index = addr_q[3+:TBL_IDX_W];
-  assign tbl_offset.wdata = line_q[63:0];
+  assign tbl_offset.index = addr_q[BYTE_SEL_W+:TBL_IDX_W];
+  assign tbl_offset.wdata = line_q[TBL_DATA_W-1:0];
 
   assign tbl_chan_ingest.req = access && (area_q == AREA_CHAN);
   assign tbl_chan_ingest.we = (state == ST_WRITE);
-  assign tbl_chan_ingest.index = addr_q[3+:TBL_IDX_W];
-  assign tbl_chan_ingest.wdata = line_q[63:0];
+  assign tbl_chan_ingest.index = addr_q[BYTE_SEL_W+:TBL_IDX_W];
+  assign tbl_chan_ingest.wdata = line_q[TBL_DATA_W-1:0];
 
   assign tbl_chan_time.req = access && (area_q == AREA_CHAN);
   assign tbl_chan_time.we = (state == ST_WRITE);
-  assign tbl_chan_time.index = addr_q[3+:TBL_IDX_W];
-  assign tbl_chan_time.wdata = line_q[63:0];
+  assign tbl_chan_time.index = addr_q[BYTE_SEL_W+:TBL_IDX_W];
+  assign tbl_chan_time.wdata = line_q[TBL_DATA_W-1:0];
 
 endmodule

@@ -89,7 +89,7 @@ module thy_time
   // Earliest stamps and their mean
   logic early_done;
   logic [LANES-1:0][STAMP_W-1:0] early_key;
-  logic [2:0] early_count;
+  logic [KEY_COUNT_W-1:0] early_count;
   logic [STAMP_W-1:0] early_reference;
   // verilator lint_off UNUSEDSIGNAL // read by the bound checker
   logic mean_valid;
@@ -213,7 +213,7 @@ module thy_time
     end
   end
 
-  assign tbl_offset.rdata = offset_read_q2 ? 64'(offset_data_q2) : '0;
+  assign tbl_offset.rdata = offset_read_q2 ? TBL_DATA_W'(offset_data_q2) : '0;
 
   // Hold the popped result while the offset is read
   logic head_due;

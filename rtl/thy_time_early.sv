@@ -3,18 +3,18 @@
 module thy_time_early
   import thy_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            in_valid,
-    input  logic                            in_first,
-    input  logic                            in_last,
-    input  logic [  LANES-1:0][STAMP_W-1:0] in_stamp,
-    input  logic [  LANES-1:0]              in_hit,
-    input  logic [  LANES-1:0][ SKEW_W-1:0] in_skew,
-    output logic                            done,
-    output logic [  LANES-1:0][STAMP_W-1:0] key,
-    output logic [        2:0]              key_count,
-    output logic [STAMP_W-1:0]              reference
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  logic                                in_first,
+    input  logic                                in_last,
+    input  logic [      LANES-1:0][STAMP_W-1:0] in_stamp,
+    input  logic [      LANES-1:0]              in_hit,
+    input  logic [      LANES-1:0][ SKEW_W-1:0] in_skew,
+    output logic                                done,
+    output logic [      LANES-1:0][STAMP_W-1:0] key,
+    output logic [KEY_COUNT_W-1:0]              key_count,
+    output logic [    STAMP_W-1:0]              reference
 );
 
   // A sort entry is {no hit, key}, so lanes without a hit sort last
@@ -284,7 +284,7 @@ module thy_time_early
     key_count = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       key[lane] = best_q[lane][STAMP_W-1:0];
-      key_count = key_count + 3'(!best_q[lane][STAMP_W]);
+      key_count = key_count + KEY_COUNT_W'(!best_q[lane][STAMP_W]);
     end
   end
 

@@ -3,15 +3,15 @@
 module thy_time_mean
   import thy_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            in_valid,
-    input  logic [  LANES-1:0][STAMP_W-1:0] in_key,
-    input  logic [        2:0]              in_count,
-    input  logic [STAMP_W-1:0]              in_reference,
-    output logic                            out_valid,
-    output logic [STAMP_W-1:0]              out_time,
-    output logic                            out_time_valid
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                in_valid,
+    input  logic [      LANES-1:0][STAMP_W-1:0] in_key,
+    input  logic [KEY_COUNT_W-1:0]              in_count,
+    input  logic [    STAMP_W-1:0]              in_reference,
+    output logic                                out_valid,
+    output logic [    STAMP_W-1:0]              out_time,
+    output logic                                out_time_valid
 );
 
   localparam int unsigned SUM_W = STAMP_W + 2;
@@ -21,15 +21,15 @@ module thy_time_mean
   localparam logic [STAMP_W-1:0] KEY_BIAS = STAMP_W'(1) << (STAMP_W - 1);
 
   // 5592406 / 2**24 is one third rounded up, split in two halves for the multipliers
-  localparam logic [23:0] THIRD = 24'd5592406;
+  localparam logic [THIRD_SHIFT-1:0] THIRD = THIRD_SHIFT'(5592406);
   localparam logic [SPLIT-1:0] THIRD_LOW = THIRD[SPLIT-1:0];
-  localparam logic [SPLIT-1:0] THIRD_HIGH = THIRD[23:SPLIT];
+  localparam logic [SPLIT-1:0] THIRD_HIGH = THIRD[THIRD_SHIFT-1:SPLIT];
 
   // Spread from the earliest key
-  logic                            m1_valid;
-  logic [        2:0]              m1_count;
-  logic [STAMP_W-1:0]              m1_start;
-  logic [        2:0][STAMP_W-1:0] m1_spread;
+  logic                                m1_valid;
+  logic [KEY_COUNT_W-1:0]              m1_count;
+  logic [    STAMP_W-1:0]              m1_start;
+  logic [      LANES-2:0][STAMP_W-1:0] m1_spread;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -44,16 +44,16 @@ module thy_time_mean
       m1_count <= in_count;
       m1_start <= (in_key[0] ^ KEY_BIAS) + in_reference;
       for (int j = 1; j < LANES; j++) begin
-        m1_spread[j-1] <= (in_count > 3'(j)) ? in_key[j] - in_key[0] : '0;
+        m1_spread[j-1] <= (in_count > KEY_COUNT_W'(j)) ? in_key[j] - in_key[0] : '0;
       end
     end
   end
 
   // Sum the spread
-  logic               m2_valid;
-  logic [        2:0] m2_count;
-  logic [STAMP_W-1:0] m2_start;
-  logic [  SUM_W-1:0] m2_sum;
+  logic                   m2_valid;
+  logic [KEY_COUNT_W-1:0] m2_count;
+  logic [    STAMP_W-1:0] m2_start;
+  logic [      SUM_W-1:0] m2_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -72,11 +72,11 @@ module thy_time_mean
   end
 
   // Add the rounding terms
-  logic               m3_valid;
-  logic [        2:0] m3_count;
-  logic [STAMP_W-1:0] m3_start;
-  logic [  SUM_W-1:0] m3_plus_one;
-  logic [  SUM_W-1:0] m3_plus_two;
+  logic                   m3_valid;
+  logic [KEY_COUNT_W-1:0] m3_count;
+  logic [    STAMP_W-1:0] m3_start;
+  logic [      SUM_W-1:0] m3_plus_one;
+  logic [      SUM_W-1:0] m3_plus_two;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,14 +98,14 @@ module thy_time_mean
   // Halve, quarter and multiply for the third
   localparam int unsigned PRODUCT_W = THIRD_IN_W + SPLIT;
 
-  logic                  m4_valid;
-  logic [           2:0] m4_count;
-  logic [   STAMP_W-1:0] m4_start;
-  logic [   STAMP_W-1:0] m4_half;
-  logic [   STAMP_W-1:0] m4_quarter;
-  logic [ PRODUCT_W-1:0] m4_third_low;
-  logic [ PRODUCT_W-1:0] m4_third_high;
-  logic [THIRD_IN_W-1:0] third_in;
+  logic                   m4_valid;
+  logic [KEY_COUNT_W-1:0] m4_count;
+  logic [    STAMP_W-1:0] m4_start;
+  logic [    STAMP_W-1:0] m4_half;
+  logic [    STAMP_W-1:0] m4_quarter;
+  logic [  PRODUCT_W-1:0] m4_third_low;
+  logic [  PRODUCT_W-1:0] m4_third_high;
+  logic [ THIRD_IN_W-1:0] third_in;
 
   // Three keys spread less than 2**21, so the top sum bit is zero here
   assign third_in = m3_plus_one[THIRD_IN_W-1:0];
@@ -132,12 +132,12 @@ module thy_time_mean
   // Pick the mean offset
   localparam int unsigned FULL_W = PRODUCT_W + SPLIT;
 
-  logic               m5_valid;
-  logic [        2:0] m5_count;
-  logic [STAMP_W-1:0] m5_start;
-  logic [STAMP_W-1:0] m5_offset;
-  logic [ FULL_W-1:0] third_full;
-  logic [STAMP_W-1:0] third;
+  logic                   m5_valid;
+  logic [KEY_COUNT_W-1:0] m5_count;
+  logic [    STAMP_W-1:0] m5_start;
+  logic [    STAMP_W-1:0] m5_offset;
+  logic [     FULL_W-1:0] third_full;
+  logic [    STAMP_W-1:0] third;
 
   assign third_full = FULL_W'(m4_third_low) + (FULL_W'(m4_third_high) << SPLIT);
   assign third      = STAMP_W'(third_full >> THIRD_SHIFT);
@@ -155,9 +155,9 @@ module thy_time_mean
       m5_count <= m4_count;
       m5_start <= m4_start;
       case (m4_count)
-        3'd2:    m5_offset <= m4_half;
-        3'd3:    m5_offset <= third;
-        3'd4:    m5_offset <= m4_quarter;
+        KEY_COUNT_W'(2): m5_offset <= m4_half;
+        KEY_COUNT_W'(3): m5_offset <= third;
+        KEY_COUNT_W'(4): m5_offset <= m4_quarter;
         default: m5_offset <= '0;
       endcase
     end

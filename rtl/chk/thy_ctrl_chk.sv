@@ -3,32 +3,32 @@
 module thy_ctrl_chk
   import thy_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               psel,
-    input logic                               penable,
-    input logic                               pwrite,
-    input logic [       APB_ADDR_W-1:0]       paddr,
-    input logic [                 31:0]       pwdata,
-    input logic [                 31:0]       prdata,
-    input logic                               pready,
-    input logic                               pslverr,
-    input logic                               m_axis_tvalid,
-    input logic                               m_axis_tready,
-    input logic [           AXIS_W-1:0]       m_axis_tdata,
-    input logic                               m_axis_tlast,
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        psel,
+    input logic                                        penable,
+    input logic                                        pwrite,
+    input logic [       APB_ADDR_W-1:0]                paddr,
+    input logic [       APB_DATA_W-1:0]                pwdata,
+    input logic [       APB_DATA_W-1:0]                prdata,
+    input logic                                        pready,
+    input logic                                        pslverr,
+    input logic                                        m_axis_tvalid,
+    input logic                                        m_axis_tready,
+    input logic [           AXIS_W-1:0]                m_axis_tdata,
+    input logic                                        m_axis_tlast,
     /* verilator lint_off UNUSEDSIGNAL */  // The re-centered count stands outside the counter identity.
-    input logic [         COUNTERS-2:0][31:0] counter,
+    input logic [         COUNTERS-2:0][COUNTER_W-1:0] counter,
     // verilator lint_on UNUSEDSIGNAL
-    input logic [          LEVEL_W-1:0]       level,
-    input logic [$clog2(CREDITS+1)-1:0]       credits_used,
-    input logic                               launch_valid,
-    input logic                               credit_avail,
-    input logic                               result_valid,
-    input logic                               time_valid,
-    input logic                               descriptor_empty,
-    input logic                               descriptor_full,
-    input logic                               record_full
+    input logic [          LEVEL_W-1:0]                level,
+    input logic [$clog2(CREDITS+1)-1:0]                credits_used,
+    input logic                                        launch_valid,
+    input logic                                        credit_avail,
+    input logic                                        result_valid,
+    input logic                                        time_valid,
+    input logic                                        descriptor_empty,
+    input logic                                        descriptor_full,
+    input logic                                        record_full
 );
 
   default clocking cb @(posedge clk);

@@ -3,46 +3,48 @@
 module thy_ingest_chk
   import thy_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  s_axis_tready,
-    input logic                                  show,
-    input logic [      SLOT_W-1:0]               show_slot,
-    input logic                                  open_new,
-    input logic                                  open_handoff,
-    input logic [      SLOT_W-1:0]               open_slot,
-    input logic [QUEUE_EVENTS-1:0]               slot_busy,
-    input logic                                  beat_valid,
-    input logic                                  beat_first,
-    input logic                                  beat_last,
-    input logic [      SLOT_W-1:0]               beat_slot,
-    input logic                                  verdict_valid,
-    input logic                                  verdict_accept,
-    input logic [      SLOT_W-1:0]               verdict_slot,
-    input logic                                  head_valid,
-    input logic                                  head_take,
-    input logic [        N_CH-1:0][CHARGE_W-1:0] head_charge,
-    input logic [        N_CH-1:0]               head_mask,
-    input logic [      ESUM_W-1:0]               head_energy,
-    input logic [    SATCNT_W-1:0]               head_sat_count,
-    input logic [     KCODE_W-1:0]               head_kcode,
-    input logic                                  launch_valid,
-    input logic                                  launch_release,
-    input logic                                  reject_release,
-    input logic                                  awaiting_launch,
-    input logic                                  order_push,
-    input logic                                  order_pop,
-    input logic                                  order_empty,
-    input logic                                  order_full,
-    input logic [     LEVEL_W-1:0]               order_count,
-    input logic                                  cnt_accepted,
-    input logic                                  cnt_drop_full,
-    input logic [             1:0]               cnt_drop_load,
-    input logic                                  cnt_drop_disabled,
-    input logic                                  cnt_err_length,
-    input logic [             1:0]               cnt_err_trunc,
-    input logic                                  cnt_err_order,
-    input logic [     LEVEL_W-1:0]               level
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    s_axis_tready,
+    input logic                                    show,
+    input logic [        SLOT_W-1:0]               show_slot,
+    input logic                                    open_new,
+    input logic                                    open_handoff,
+    input logic [        SLOT_W-1:0]               open_slot,
+    input logic [  QUEUE_EVENTS-1:0]               slot_busy,
+    input logic                                    beat_valid,
+    input logic                                    beat_first,
+    input logic                                    beat_last,
+    input logic [        SLOT_W-1:0]               beat_slot,
+    input logic                                    verdict_valid,
+    input logic                                    verdict_accept,
+    input logic [        SLOT_W-1:0]               verdict_slot,
+    input logic                                    head_valid,
+    input logic                                    head_take,
+    input logic [          N_CH-1:0][CHARGE_W-1:0] head_charge,
+    input logic [          N_CH-1:0]               head_mask,
+    input logic [        ESUM_W-1:0]               head_energy,
+    input logic [      SATCNT_W-1:0]               head_sat_count,
+    input logic [       KCODE_W-1:0]               head_kcode,
+    input logic                                    launch_valid,
+    input logic                                    launch_release,
+    input logic                                    reject_release,
+    input logic                                    awaiting_launch,
+    input logic                                    order_push,
+    input logic                                    order_pop,
+    input logic                                    order_empty,
+    input logic                                    order_full,
+    input logic [       LEVEL_W-1:0]               order_count,
+    input logic                                    cnt_accepted,
+    input logic                                    cnt_drop_full,
+    input logic [COUNTER_STEP_W-1:0]               cnt_drop_load,
+    input logic                                    cnt_drop_disabled,
+    input logic                                    cnt_err_length,
+    input logic [COUNTER_STEP_W-1:0]               cnt_err_trunc,
+    input logic                                    cnt_err_order,
+    input logic [       LEVEL_W-1:0]               level,
+    input logic                                    table_req,
+    input logic                                    table_we
 );
 
   logic [31:0] balance_q;
@@ -160,6 +162,10 @@ module thy_ingest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       head_take |-> !awaiting_launch || launch_valid);
 
+  // Table bus and beat lookup never share the channel table
+  a_chan_port_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_req && table_we && show));
+
 endmodule
 
 bind thy_ingest thy_ingest_chk u_chk (
@@ -202,5 +208,7 @@ bind thy_ingest thy_ingest_chk u_chk (
     .cnt_err_length   (count.err_length),
     .cnt_err_trunc    (count.err_trunc),
     .cnt_err_order    (count.err_order),
-    .level            (count.level)
+    .level            (count.level),
+    .table_req        (tbl.req),
+    .table_we         (tbl.we)
 );

@@ -15,7 +15,9 @@ module thy_time_chk
     input logic mean_valid,
     input logic verdict_due,
     input logic early_done,
-    input logic table_offset_req
+    input logic table_offset_req,
+    input logic table_chan_req,
+    input logic table_chan_we
 );
 
   localparam int unsigned EARLY_DONE_LAT = 6;
@@ -52,10 +54,14 @@ module thy_time_chk
   assert property (time_valid |-> $past(final_decision, LAT_RESULT))
   else $error("time result without a final decision");
 
-  // Table bus and engine never share the offset port
+  // Table bus and engine never share a table port
   a_offset_port_free :
   assert property (!(table_offset_req && final_decision))
   else $error("offset table bus access during a final decision");
+
+  a_chan_port_free :
+  assert property (!(table_chan_req && table_chan_we && beat_valid))
+  else $error("channel table write during a beat lookup");
 
 endmodule
 
@@ -72,5 +78,7 @@ bind thy_time thy_time_chk u_chk (
     .mean_valid      (mean_valid),
     .verdict_due     (verdict_due),
     .early_done      (early_done),
-    .table_offset_req(tbl_offset.req)
+    .table_offset_req(tbl_offset.req),
+    .table_chan_req  (tbl_chan.req),
+    .table_chan_we   (tbl_chan.we)
 );
