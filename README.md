@@ -1,7 +1,16 @@
 # Thyone-PET
 
-Thyone-PET is a positioning and timing engine for a monolithic-crystal PET
-detector module. It takes scintillation events from an 8 x 8 SiPM readout on
+This repository holds two blocks of a module ASIC for a time-of-flight PET
+scanner, each usable alone. The positioning and timing engine (`thy_top`)
+turns the events of one detector module into singles, and the coincidence
+processor (`thy_coin_top`) merges the singles of up to 64 modules in time
+order and forms prompt and delayed coincidences. Both are SystemVerilog RTL
+for ASAP7 at 384 MHz, with their own file lists, packages, testbenches and
+reference models, and neither needs the other's files to build.
+
+## Positioning and timing engine
+
+The engine serves one monolithic-crystal PET detector module. It takes scintillation events from an 8 x 8 SiPM readout on
 AXI4-Stream, calibrates and queues them, normalizes the light distribution,
 runs a windowed k-nearest-neighbor search against a 4,096-pattern library held
 in SRAM macros, and emits one single per event (3-D position, energy,
@@ -19,7 +28,7 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
  s_axi ─> thy_ref load port ─table bus─> ingest, coarse and time tables           apb ─> thy_ctrl
 ```
 
-## Features
+### Features
 
 - Frame checks (length, channel order, truncation) with resynchronization on
   every channel-0 beat, per-channel pedestal, Q1.15 gain, mask and saturation
@@ -47,7 +56,7 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
 - Build parameters `CH_SIDE` 6 to 12, `GRID` 16 to 48, `WIN` 5, 7 or 9 and
   `DOI_BINS` 1 to 4, set as Verilog macros (`THY_CH_SIDE` and so on).
 
-## Release
+### Release
 
 This is release 1.0. Every feature of the requirements is built and runs in
 the top-level tests, and no test, gate-level run or layout has shown data
@@ -55,46 +64,9 @@ corruption or a hang. The accuracy target is missed and two of the eight unit
 layouts (`thy_ingest` and `thy_ref`) do not pass. The known issues at the end
 list both.
 
-## Repository
+### Builds
 
-| Path | Contents |
-|---|---|
-| `rtl/` | RTL, `rtl/thy.f` file list, `rtl/chk/` bound checkers, `rtl/gen/` generator of the seed table |
-| `include/thy_regs.h` | register header for software |
-| `doc/` | specification, interface, microarchitecture, design review |
-| `dv/model/` | NumPy light model, bit-exact reference model, test generator |
-| `dv/tb/` | module-based SystemVerilog testbench and its runner |
-| `dv/unit/knn/` | unit testbench of the selector |
-| `dv/tests/cases/` | test cases with fixed seeds |
-| `dv/mutants/` | planted-fault table and its scripts |
-| `dv/gls/` | gate-level smoke test and reset check of the synthesized netlist |
-| `syn/` | OpenROAD flow configuration, SDC and the elaboration check |
-
-## Running
-
-You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with
-NumPy and a C compiler. The test command is:
-
-```
-make test
-```
-
-`make test` runs the model self-checks, the register header check, the
-selector unit testbench, the top-level regression over the four builds and
-one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
-norm has the least time between events, and two long soak cases that mix
-every kind of traffic, error, reload and reset), and the two target jobs
-(accuracy and drop rate). `make lint` runs Verilator `-Wall`
-and slang on every shipped build with its bound checkers, and on the layout
-wrappers of `syn/pnr/` at the default and small builds, and `make elab` elaborates every build in
-Yosys and checks for latches, combinational loops and undriven or multiply
-driven nets. `make coverage`, `make formal` and `make mutants` measure line and
-branch coverage, run the SymbiYosys proofs and play the planted faults. CI runs
-`bash .ci/run`, which calls all six and takes about 40 minutes on 8 cores.
-`make synth`, `make pnr` and `make gls` run outside CI, and `make gls` needs
-the netlist that `make synth` writes.
-
-The shipped builds are:
+The engine's shipped builds are:
 
 | Build | CH_SIDE | GRID | WIN | DOI_BINS |
 |---|---|---|---|---|
@@ -103,7 +75,7 @@ The shipped builds are:
 | large | 12 | 48 | 9 | 4 |
 | odd | 7 | 20 | 9 | 3 |
 
-## Measured results
+### Measured results
 
 Every figure below was measured on the default build unless the row says
 otherwise, by the make target named in the row.
@@ -150,7 +122,7 @@ search land at the same distance from the true point. The figures are for k =
 A two-site event puts its light between the two sites, so its position lies
 about 5 to 6 mm from the first site whichever search is used.
 
-## Layout
+### Layout
 
 `make pnr` runs the stock OpenROAD flow from one config (`syn/config.mk`) and
 one SDC (`syn/constraints.sdc`) on each unit alone, because the whole block is
@@ -196,7 +168,7 @@ run is its third. The first two, on a square core at 25 % utilization, needed
 now twice as tall as it is wide at 45 %, and detailed routing took 79 minutes
 and 8.8 GB.
 
-## Known issues
+### Known issues
 
 | Item | Reason |
 |---|---|
@@ -208,7 +180,135 @@ and 8.8 GB.
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
 | Formal proof of the counter identity is split | The solver stalls on the 32-bit sum, so `make formal` proves each counter and the change of the in-flight count separately, and the identity itself is asserted in every simulation cycle. The coarse schedule proof is bounded at depth 44, which covers one first pass and the start of a re-centered pass. |
-| Some widths and fields are literals | The house rule asks for named widths. The table bus data (`[63:0]`), the counter strobe codes (`[1:0]`), the queue's saturation beat, the key count in the time unit, the offsets in knn's result stage, the 4 KB page bits of the load port and the `PARAM` fields in ctrl are written as numbers. |
-| No assertion covers a channel table write against a beat lookup | The drain rule of load mode keeps them apart, and the library, correction and offset table ports have bound assertions of the same rule. |
-| `wlast` is never tested | The interface document says the load port ignores `wlast`, but the testbench's AXI master always drives it correctly. |
-| Load-port tests space separate bursts and resets | The model knows only a window for the cycle a burst ends, so the tests leave an idle gap between separate bursts and put a reset well inside a burst or after it. A reset close to a burst's end has no test. The planning helper of the test generator also places an APB access queued inside a reset one cycle early, and no case queues one there. |
+| A reset that cuts a burst is placed by holding the burst's last W beat or its response | The interface document gives no cycle for `wready`, `bvalid` or `rvalid`, so `corner_burst_end` holds the last W beats and the B and R responses in the testbench until a chosen cycle and resets there. A reset at the port's own response cycle, without a hold, has no test. |
+
+## Coincidence processor
+
+The coincidence processor takes the singles of `N_STREAMS` detector modules,
+one AXI4-Stream port per module in the engine's record format, and merges
+them into one stream in time order. It groups the merged singles into prompt
+coincidences within a time window, forms delayed coincidences in a window
+shifted by a fixed delay for the randoms estimate, applies a multiples policy
+and an acceptance table, and sends one 256-bit record per coincidence pair.
+Control, configuration and counters are on APB, and a `sync` input loads the
+local time base.
+
+```
+ s_axis[0..N-1] ─> thy_coin_in ──> thy_coin_store ──keys──> thy_coin_merge ──> thy_coin_prompt ──records──┐
+                   port buffers    key and payload RAMs     equal-depth tree    prompt groups, pairs       ├─> thy_coin_ctrl ─> m_axis
+                   take-time       regions, leaf buffers    closing bound       │ openers                  │   output FIFO
+                   extension       stream floors            payload read        └─> thy_coin_delay ────────┘   APB, counters
+                   checks, arbiter       ^                       │                  delayed groups, pairs      time base, sync
+                                         └── slot freed at the ──┘                                             acceptance table
+```
+
+### Features
+
+- One AXI4-Stream port per module, ready in every cycle out of reset, with a
+  two-entry buffer. A single that finds its buffer or its stream's region
+  full, or the block disabled, is dropped and counted per module, so a source
+  is never held and a 20-bit stamp never aliases.
+- Stamps extended to 40 bits against a local time `now` at the take, with late
+  and early limits, order and energy checks and a per-stream last accepted
+  time that never grows old.
+- Per-stream regions of `STREAM_DEPTH` singles in `fakeregfile_128x64` macros,
+  and a tree of two-input merge nodes that releases one single per cycle in
+  time, then stream, then arrival order, waiting only as long as a stream's
+  bound requires.
+- Prompt groups within `WINDOW` of their opener, delayed groups of each opener
+  in `[t0 + DELAY, t0 + DELAY + WINDOW]`, the policies `KILL`, `ALL_PAIRS` and
+  `HIGHEST`, and a module-pair acceptance table.
+- Configuration changed only while disabled and idle, the rules that join
+  registers checked at enable, disable and drain, and a sync taken only while
+  idle.
+- 32-bit counters per module and per outcome, with two identities asserted in
+  every cycle and an atomic snapshot, and a record latency bound checked on
+  every group.
+- Build parameters `N_STREAMS` 2 to 64, `STREAM_DEPTH` 8 to 64, `MAX_GROUP` 4
+  to 16 and `OPENER_DEPTH` 16 to 64, set as Verilog macros
+  (`THY_COIN_N_STREAMS` and so on).
+
+The specification (`doc/coin_specification.rst`) gives every rule that
+decides a record or a counter, the interface document
+(`doc/coin_interface.rst`) the ports, registers and record layout, and
+`doc/coin_design.rst` the microarchitecture.
+
+### Builds
+
+| Build | N_STREAMS | STREAM_DEPTH | MAX_GROUP | OPENER_DEPTH |
+|---|---|---|---|---|
+| default | 48 | 32 | 8 | 64 |
+| small | 2 | 8 | 4 | 16 |
+| odd | 13 | 16 | 5 | 32 |
+| large | 64 | 64 | 16 | 64 |
+
+### Measured results
+
+Every figure below was measured at the default build, by the make target
+named in the row.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Merge rate with every stream holding singles | at least 0.95 singles per cycle over 10,000 singles | 1.0000 singles per cycle over 10,400 singles | `make test` (`target_merge_rate`) |
+| 48 streams of 1.2 million Poisson singles per second, delivered 0.5 to 5 us after their time | no single late or lost, every record and counter equal to the model | 20,924 singles, none late or lost, 8,205 records (5,005 prompt, 3,200 delayed) and every counter equal to the model | `make test` (`target_poisson`) |
+| Record latency bound (`C0 + LAT_FIXED + S + 2*Q + O`, `LAT_FIXED` = 132 cycles) | every record with the sink ready | all 8,205 records of the Poisson run within it, worst margin 17 cycles, and the bound checker quiet on every group of the regression | `make test` (`target_poisson`) |
+| Regression | every run passes | 94 of 94 runs over the four builds | `make test` (`test-coin-top`) |
+| Merge tree unit testbench | passes | passes at 2, 3, 5, 13, 33, 48 and 64 streams, 1.000 keys per cycle | `make test` (`test-coin-unit`) |
+| Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all four builds | `make lint`, `make elab` |
+| Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test | `make mutants` |
+
+### Known issues
+
+| Item | Reason |
+|---|---|
+| Not yet signed off: coverage, formal proofs, synthesis, layout and the gate-level run | The block's RTL, tests and planted faults are complete. `make coverage`, `make formal`, `make synth`, `make pnr` and `make gls` do not cover it yet, so its coverage, its proofs, its timing at 384 MHz and its cell count are not measured. |
+| The port and store units may be larger than needed | They keep one 40-bit comparator per stream to raise the last accepted times, and full 40-bit times in the port buffers. A trial synthesis outside the make targets showed them to be large, and `make synth` does not measure them yet. One comparator that raises the times stream by stream, and a narrower stamp in the port buffers, would keep every verdict. Neither change is made yet. |
+| The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. |
+| The port form of the latency bound is checked on records with the sink ready from `C0` on | The specification states that form for runs whose sink has been ready since reset. The model checks it on more records than that, which is stricter, and every run passes. |
+| Two checker binds reach into unit internals | The flow and latency checkers read the store's write pointer, the delayed unit's close count and the pair units' busy flags, which no interface carries, so renaming those signals breaks the binds. |
+
+## Repository
+
+| Path | Contents |
+|---|---|
+| `rtl/` | engine RTL, `rtl/thy.f` file list, `rtl/chk/` bound checkers, `rtl/gen/` generator of the seed table |
+| `rtl/coin/` | coincidence processor RTL, `rtl/thy_coin.f` file list, `rtl/coin/chk/` bound checkers |
+| `include/` | register headers for software, `thy_regs.h` and `thy_coin_regs.h` |
+| `doc/` | specification, interface and microarchitecture of each block, design review |
+| `dv/model/` | NumPy light model, bit-exact reference model and test generator of the engine |
+| `dv/tb/` | module-based SystemVerilog testbench of the engine and its runner |
+| `dv/unit/knn/` | unit testbench of the selector |
+| `dv/coin/` | reference model, source model, generator, testbench, runners and merge tree unit testbench of the coincidence processor |
+| `dv/tests/cases/` | test cases with fixed seeds, the coincidence processor's in `dv/tests/cases/coin/` |
+| `dv/macros/` | simulation models of the ASAP7 memory macros, shared by both testbenches |
+| `dv/mutants/` | planted-fault table and its scripts |
+| `dv/gls/` | gate-level smoke test and reset check of the synthesized netlist |
+| `syn/` | OpenROAD flow configuration, SDC and the elaboration check |
+
+## Running
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 with
+NumPy and a C compiler. The test command is:
+
+```
+make test
+```
+
+`make test` runs the tests of both blocks. `make test-engine` runs the
+engine's alone: the model self-checks, the register header check, the
+selector unit testbench, the top-level regression over the four builds and
+one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
+norm has the least time between events, and two long soak cases that mix
+every kind of traffic, error, reload and reset), and the two target jobs
+(accuracy and drop rate). `make test-coin` runs the coincidence processor's
+alone: its model self-checks, its register header check, the merge tree unit
+testbench and its regression over four builds, which includes its two target
+cases. `make lint` runs Verilator `-Wall` and slang on every shipped build of
+both blocks with their bound checkers, and on the layout wrappers of
+`syn/pnr/` at the default and small builds, and `make elab` elaborates every
+build of both blocks in Yosys and checks for latches, combinational loops and
+undriven or multiply driven nets. `make coverage`, `make formal` and
+`make mutants` measure line and branch coverage, run the SymbiYosys proofs
+and play the planted faults. CI runs `bash .ci/run`, which calls all six.
+`make synth`, `make pnr` and `make gls` run outside CI, and `make gls` needs
+the netlist that `make synth` writes.
