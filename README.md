@@ -95,7 +95,7 @@ otherwise, by the make target named in the row.
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 6 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_norm`, `thy_time`). `thy_ingest` routes clean and misses BC hold by 7.4 ps, and `thy_ref` fails at clock-tree synthesis (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | passes in 35 min 54 s: lint at four builds with the bound checkers and the layout wrappers at two, elab at four builds, 60 of 60 regression runs, coverage 100.00 % / 100.00 % with 47 of 47 cover points, 5 proofs, 30 planted faults judged | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | passes in 40 min 46 s, beside two layout runs: lint of both blocks at four builds each with the bound checkers and of the layout wrappers at two, elab of both blocks at four builds each, 66 of 66 engine regression runs with the two target jobs, 98 of 98 coincidence processor runs, engine coverage 100.00 % / 100.00 % with 47 of 47 cover points, 5 proofs, and 60 planted faults of both blocks judged (49 killed, 6 caught, 4 proved, 1 waived) | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
@@ -180,6 +180,7 @@ and 8.8 GB.
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
 | Planted fault M02 is waived | The repeated write only rewrites the held verdict's own energy, but eqy finds no proof without an invariant over the slot store and the order FIFO. |
 | Formal proof of the counter identity is split | The solver stalls on the 32-bit sum, so `make formal` proves each counter and the change of the in-flight count separately, and the identity itself is asserted in every simulation cycle. The coarse schedule proof is bounded at depth 44, which covers one first pass and the start of a re-centered pass. |
+| Four literal widths stay on lines that carry planted faults | Every width the house rule names is in `thy_pkg` or a local parameter, except on the lines of M15 (`3'b000`, the byte select), M16 (`AXI_ADDR_W'(8)`), M24 (the rank width `3'(j)` and the other ranks of `thy_time_early`) and M29 (`32'(step[index])`). Renaming them would change the rows' text and remove the rows from the table. |
 | A reset that cuts a burst is placed by holding the burst's last W beat or its response | The interface document gives no cycle for `wready`, `bvalid` or `rvalid`, so `corner_burst_end` holds the last W beats and the B and R responses in the testbench until a chosen cycle and resets there. A reset at the port's own response cycle, without a hold, has no test. |
 
 ## Coincidence processor
@@ -252,7 +253,7 @@ named in the row.
 | Merge rate with every stream holding singles | at least 0.95 singles per cycle over 10,000 singles | 1.0000 singles per cycle over 10,400 singles | `make test` (`target_merge_rate`) |
 | 48 streams of 1.2 million Poisson singles per second, delivered 0.5 to 5 us after their time | no single late or lost, every record and counter equal to the model | 20,924 singles, none late or lost, 8,205 records (5,005 prompt, 3,200 delayed) and every counter equal to the model | `make test` (`target_poisson`) |
 | Record latency bound (`C0 + LAT_FIXED + S + 2*Q + O`, `LAT_FIXED` = 132 cycles) | every record with the sink ready | all 8,205 records of the Poisson run within it, worst margin 17 cycles, and the bound checker quiet on every group of the regression | `make test` (`target_poisson`) |
-| Regression | every run passes | 94 of 94 runs over the four builds | `make test` (`test-coin-top`) |
+| Regression | every run passes | 98 of 98 runs over the four builds | `make test` (`test-coin-top`) |
 | Merge tree unit testbench | passes | passes at 2, 3, 5, 13, 33, 48 and 64 streams, 1.000 keys per cycle | `make test` (`test-coin-unit`) |
 | Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all four builds | `make lint`, `make elab` |
 | Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test | `make mutants` |
