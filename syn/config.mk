@@ -46,22 +46,47 @@ export CORE_UTILIZATION = $(or $(THY_UTILIZATION_$(THY_DESIGN)),40)
 # 13.8 GB. A core twice as tall as it is wide fits the macros at 45 %.
 THY_UTILIZATION_thy_time_flat = 45
 THY_ASPECT_thy_time_flat = 2
+
+# thy_ref: the macro placer put the 32 tiles along the edges of a 488 um core,
+# and the clock then reached them hundreds of ps after the registers that write
+# them. syn/pnr/thy_ref_macros.tcl places them in a centered array of column
+# pairs around pin channels instead, on a core sized for that array.
+THY_UTILIZATION_thy_ref_flat = 58
+THY_ASPECT_thy_ref_flat = 0.93
+THY_MACROS_thy_ref_flat = $(THY_ROOT)/syn/pnr/thy_ref_macros.tcl
 export CORE_ASPECT_RATIO = $(or $(THY_ASPECT_$(THY_DESIGN)),1)
 export PLACE_DENSITY = 0.55
 
 # Clock insertion delay assumed at the ports, in ps (see syn/constraints.sdc).
-# thy_ref: its 32 library macros spread the clock over a 488 um die, and its
-# first clock-tree run put 1,100 to 1,500 ps of insertion delay on the register
-# tree; with the ports referenced to the bare clock edge the inputs showed up
-# to 1,382 ps of hold violation, more than repair could place buffers for. The
-# neighbours that drive and read those ports sit on the same tree, so the ports
-# are referenced to 1,200 ps, inside the range that run measured.
-THY_IO_LATENCY_thy_ref_flat = 1200
+# thy_ref: the clock reaches its registers 440 to 730 ps after the edge at BC
+# and 610 to 1,000 ps at WC on the macro array, as timed after clock-tree
+# synthesis. The neighbours that drive and read its ports sit on the same tree,
+# so the ports are referenced to a figure inside that range. Timed after
+# global routing, the outputs arrived up to 175 ps earlier than after
+# placement, and at 800 ps about 860 of them missed hold at BC, so the figure
+# is 650 ps.
+THY_IO_LATENCY_thy_ref_flat = 650
 export THY_IO_LATENCY = $(or $(THY_IO_LATENCY_$(THY_DESIGN)),0)
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(THY_MACROS_$(THY_DESIGN))
+
+# Clock tree options. thy_ref: the default macro clusters spanned up to 168 um,
+# so the leaf nets to the tile clocks alone took 250 ps at BC, and the latency
+# balancer then delayed the whole tile tree behind them. Pairs of tiles and a
+# buffer every 80 um keep the tile and register trees closer.
+THY_CTS_ARGS_thy_ref_flat = -sink_clustering_enable -repair_clock_nets \
+  -distance_between_buffers 80 -macro_clustering_size 2 -macro_clustering_max_diameter 60
+export CTS_ARGS = $(THY_CTS_ARGS_$(THY_DESIGN))
 
 # Repair setup 20 ps past zero, because detailed routing moves slack by a few
 # picoseconds. Keep the hold margin at 5 ps, because a larger one sends repair
 # into its buffer limit (20 % of the instances) on units with many short paths.
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 5
+
+# thy_ingest: detailed routing takes up to 18 ps of hold slack from the paths
+# into the write ports of the queue macros, so the repair after global routing
+# works to a 25 ps hold margin (syn/pnr/grt_hold_margin.tcl).
+THY_GRT_HOLD_MARGIN_thy_ingest_flat = 25
+export THY_GRT_HOLD_MARGIN = $(THY_GRT_HOLD_MARGIN_$(THY_DESIGN))
+export PRE_GLOBAL_ROUTE_TCL = $(if $(THY_GRT_HOLD_MARGIN),$(THY_ROOT)/syn/pnr/grt_hold_margin.tcl)

@@ -135,10 +135,10 @@ every net routed, no router DRC violation and no negative setup or hold slack
 at either corner at 384 MHz. Every port has a minimum and a maximum delay (5 %
 and 30 % of the period), given against a virtual clock whose latency
 `syn/config.mk` sets per unit. It is 0 for every unit except `thy_ref`, where
-it is 1,200 ps, inside the clock insertion delay that unit's clock tree
+it is 650 ps, inside the clock insertion delay that unit's clock tree
 measured, because the neighbors that drive and read its ports sit on the same
-tree. `make pnr` fails today, because six of its eight runs pass (see the
-known issues). The figures below are worst slacks in picoseconds, with total
+tree. `make pnr` fails today, because seven of its eight runs pass and the
+`thy_ref` run has no verdict yet (see the known issues). The figures below are worst slacks in picoseconds, with total
 negative slack 0 in every run that passes.
 
 | Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
@@ -147,10 +147,10 @@ negative slack 0 in every run that passes.
 | `thy_ctrl` | default | 7,233 / 7,925 | none | 0 | +318.0 / +22.7 | +673.1 / +7.8 | pass |
 | `thy_coarse` | default | 1,409 / 2,316 | 2 `fakeram7_2048x39` | 0 | +1113.4 / +59.0 | +1502.6 / +3.6 | pass |
 | `thy_dist` | small | 23,344 / 25,399 | none | 0 | +313.6 / +56.5 | +804.2 / +3.9 | pass |
-| `thy_ingest` | default | 25,577 / 31,481 | 12 `fakeregfile_128x64` | 0 | +187.7 / +59.1 | +626.7 / -7.4 (TNS -22.4) | fails BC hold at 5 queue macro inputs (first of two runs) |
+| `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | pass (fourth run, hold repair after global routing to 25 ps) |
 | `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | pass |
 | `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | pass |
-| `thy_ref` | default | 31,485 | 32 `fakeram7_256x256` | | | | fails at clock-tree synthesis (twice) |
+| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | no verdict: the fourth run passed clock-tree synthesis and global routing and was still in detailed routing |
 
 The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
 5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
@@ -168,13 +168,29 @@ run is its third. The first two, on a square core at 25 % utilization, needed
 now twice as tall as it is wide at 45 %, and detailed routing took 79 minutes
 and 8.8 GB.
 
+The `thy_ingest` and `thy_ref` runs were made on the RTL before its literal
+widths were named. `eqy` proved that change equivalent for every changed unit
+at the small build and for `thy_ingest` at the default build, while the proof
+of `thy_ref` at the default build did not finish. The third `thy_ingest` run repaired hold to 15 ps for
+that unit alone and missed BC hold by 3.1 ps (TNS -15.8) on a path from a
+calibration flop into a queue macro's write port, after detailed routing took
+about 18 ps of hold slack from such paths. The fourth keeps the 5 ps margin
+and repairs hold to 25 ps after global routing, which `syn/config.mk` sets for
+`thy_ingest` alone, and passes (95 minutes, 11.0 GB). The third `thy_ref` run,
+on the default floorplan with default clock-tree settings, stopped in detailed
+placement, because the macro placer left no rows for 473 port buffers at the
+core edge. The fourth places the 32 macros as an array of column pairs around
+pin channels (`syn/pnr/thy_ref_macros.tcl`) and clusters the macro clock
+sinks in pairs with a buffer every 80 um. Its hold repair after clock-tree
+synthesis closed at +5.0 ps with 9,922 buffers, and after global routing it
+showed setup +192 ps and hold -5.4 ps on 3 outputs, still under repair.
+
 ### Known issues
 
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `thy_ref` layout fails at clock-tree synthesis | Two runs were made. With the port delays against the bare clock edge, the clock reached the flops 1,100 to 1,463 ps after the edge on the 488 x 488 um die of 32 macros, hold failed by up to 1,382 ps on inputs, and detailed placement failed after 1,527 hold buffers. With the ports against the virtual clock at 1,200 ps, 4,517 endpoints failed hold after the clock tree, the worst by 377.6 ps at a library macro's write-data input, and hold repair stopped at its buffer limit after 11,848 buffers with 144.7 ps still missing. The macro clock tree and the register tree differ by a few hundred picoseconds, and balancing them (clock-tree options or a floorplan with the macros closer together) was not tried. |
-| `thy_ingest` layout misses hold at the BC corner | Two runs were made. The first, with the settings in `syn/config.mk`, routed every net with no DRC violation, but 5 paths from calibration flops into the write ports of the queue macros miss hold by up to 7.4 ps (TNS -22.4 ps) at BC, its best figure. The second referenced the ports to 140 ps and repaired hold to a 20 ps margin, and hold repair stopped at clock-tree synthesis at its buffer limit after 5,558 buffers, with 3,356 endpoints to repair and 31.1 ps still missing. |
+| `thy_ref` layout has no verdict | The first two runs failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing). A third, on the default floorplan, stopped in detailed placement. The fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps, passed clock-tree synthesis and global routing (setup +192 ps, hold -5.4 ps on 3 outputs) and had not finished detailed routing when these figures were written. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 168,566 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
 | Synthesis takes about 20 to 30 minutes | With `-noabc` the final mapping receives the raw gates of the whole block (26 minutes on a machine shared with two layouts). `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
