@@ -10,8 +10,10 @@ export DESIGN_NICKNAME = $(THY_DESIGN)
 
 THY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Sources, a flat-port wrapper when the design is a unit
-export VERILOG_FILES = $(addprefix $(THY_ROOT)/,$(shell grep -v '^\s*\#' $(THY_ROOT)/rtl/thy.f)) \
+# Sources from the block's file list (thy_coin_ designs read the coincidence
+# processor's), with a flat-port wrapper when the design is a unit
+THY_FILELIST = $(if $(filter thy_coin_%,$(THY_DESIGN)),rtl/thy_coin.f,rtl/thy.f)
+export VERILOG_FILES = $(addprefix $(THY_ROOT)/,$(shell grep -v '^\s*\#' $(THY_ROOT)/$(THY_FILELIST))) \
                        $(wildcard $(THY_ROOT)/syn/pnr/$(THY_DESIGN).sv)
 export VERILOG_DEFINES = $(addprefix -D,$(THY_DEFS))
 export SDC_FILE = $(THY_ROOT)/syn/constraints.sdc
@@ -88,5 +90,8 @@ export HOLD_SLACK_MARGIN = 5
 # into the write ports of the queue macros, so the repair after global routing
 # works to a 25 ps hold margin (syn/pnr/grt_hold_margin.tcl).
 THY_GRT_HOLD_MARGIN_thy_ingest_flat = 25
+# thy_ref: after global routing 3 outputs missed BC hold by up to 5.4 ps at the
+# 5 ps margin, so it gets the same 25 ps repair.
+THY_GRT_HOLD_MARGIN_thy_ref_flat = 25
 export THY_GRT_HOLD_MARGIN = $(THY_GRT_HOLD_MARGIN_$(THY_DESIGN))
 export PRE_GLOBAL_ROUTE_TCL = $(if $(THY_GRT_HOLD_MARGIN),$(THY_ROOT)/syn/pnr/grt_hold_margin.tcl)

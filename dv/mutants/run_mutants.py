@@ -126,6 +126,21 @@ def verdict(code):
 
 
 def run_one(row, number, out_root, catchers, proofs):
+    """Judge one mutant, then keep only its log, because 60 builds fill a small disk."""
+    ident = row[0]
+    work = out_root / ident
+    try:
+        return judge_one(row, number, out_root, catchers, proofs)
+    except OSError as error:
+        return ident, "error", str(error), 0.0
+    finally:
+        if work.is_dir():
+            for entry in work.iterdir():
+                if entry.name != "log.txt":
+                    shutil.rmtree(entry, ignore_errors=True) if entry.is_dir() else entry.unlink()
+
+
+def judge_one(row, number, out_root, catchers, proofs):
     """Apply one mutant at ``number`` to a copy of rtl/, run its test, then its catcher or proof."""
     ident, unit, kind, name, _, operator, old, new, test = row
     work = out_root / ident
