@@ -194,6 +194,7 @@ def run_baseline(test, out_root):
     start = time.time()
     with open(work / f"{name}.log", "w") as log:
         code = run_test(test, ROOT / "rtl", work / name, out_root / "cases", log)
+    shutil.rmtree(work / name, ignore_errors=True)
     return test, verdict(code), time.time() - start
 
 
