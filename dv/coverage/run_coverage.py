@@ -17,12 +17,28 @@ HERE = REPO / "dv" / "coverage"
 RUNNER = REPO / "dv" / "tb" / "run_tests.py"
 GENERATOR = REPO / "dv" / "model" / "gen_tests.py"
 COVER_FILE = HERE / "thy_cov_points.sv"
+COIN_RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
+COIN_GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
+COIN_COVER_FILE = HERE / "thy_coin_cov_points.sv"
 DEFAULT_BUILD = Path("/work/build/coverage")
 THRESHOLD = 90.0
 
 DATA_ERROR = 2
 BUILD_ERROR = 3
 REBUILT = 4
+
+# Coincidence processor cases, each run at both builds. The default build
+# carries the measurement, and the small build adds the flop form of the store
+# RAMs, which only arrays of 4,096 bits or less use. The target cases measure
+# throughput and add no coverage, so they are left out.
+COIN_BUILDS = ("default", "small")
+COIN_CASES = [
+    "smoke", "closing_bound", "delay_max", "discard_stream", "drain_stalled", "energy_edges",
+    "equal_times", "group_limits", "idle_burst", "joint_rules", "late_early", "no_time",
+    "order_errors", "policies", "random_mix", "region_full", "registers", "reset_mid",
+    "snapshots", "stall_wrap", "sync_jump", "window_edges", "wraps", "early_wrap",
+    "cover_group_sizes",
+]
 
 
 def log(text=""):
@@ -144,6 +160,7 @@ def report_run(outcome, index, total, build):
 
 
 def merge(build, files):
+    """Merge the data files into one file, an lcov info file and annotated sources in ``build``."""
     merged = build / "merged.dat"
     info = build / "coverage.info"
     annotated = build / "annotated"
@@ -332,29 +349,167 @@ def cover_points(merged, per_test):
                   key=lambda item: item[3])
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", type=Path, default=DEFAULT_BUILD, help="build folder")
-    parser.add_argument("--tests", type=Path,
-                        help="folder of test folders (default: generate them in the build folder)")
-    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
-    parser.add_argument("--threshold", type=float, default=THRESHOLD,
-                        help="lowest passing line and branch coverage in percent")
-    parser.add_argument("--exclusions", type=Path, default=HERE / "exclusions.txt")
-    parser.add_argument("--report-only", action="store_true",
-                        help="reuse the coverage data of the last run")
-    args = parser.parse_args()
+def coin_flags():
+    digest = hashlib.sha256(COIN_COVER_FILE.read_bytes()).hexdigest()[:16]
+    return f"--coverage-line --coverage-user -DTHY_COIN_COV_DIGEST={digest} {COIN_COVER_FILE}"
 
+
+def generate_one(case, build_name, folder):
+    """Write one coincidence processor test folder, return (case, done, seconds)."""
     start = time.time()
-    build = args.build.resolve()
-    build.mkdir(parents=True, exist_ok=True)
-    if args.report_only:
-        folder = build / "rtl"
-        if not folder.is_dir():
-            log(f"data: no earlier run in {build}")
+    command = [sys.executable, str(COIN_GENERATOR), case, "--build", build_name, "--out",
+               str(folder)]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            errors="replace")
+    folder.parent.mkdir(parents=True, exist_ok=True)
+    (folder.parent / f"{case}.gen.log").write_text(result.stdout)
+    done = result.returncode == 0 and (folder / "test.cfg").exists()
+    return case, done, time.time() - start
+
+
+def run_coin(build, jobs):
+    """Generate and run the coincidence processor cases, return (failed names, data files)."""
+    tests = build / "tests"
+    if tests.exists():
+        shutil.rmtree(tests)
+    log(f"coin: {len(COIN_CASES) * len(COIN_BUILDS)} runs over {len(COIN_BUILDS)} builds, "
+        f"build in {build / 'obj'}")
+    flags = coin_flags()
+    failed = []
+    files = []
+    for build_name in COIN_BUILDS:
+        # Generate the folders of this build
+        folder = tests / build_name
+        done = []
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            futures = [pool.submit(generate_one, case, build_name, folder / case)
+                       for case in COIN_CASES]
+            for future in futures:
+                case, ok, seconds = future.result()
+                verdict = "done" if ok else f"FAILED, see {folder / (case + '.gen.log')}"
+                log(f"generate {build_name}/{case}: {verdict} ({seconds:.1f} s)")
+                if ok:
+                    done.append(case)
+                else:
+                    failed.append(f"{build_name}/{case}")
+        if not done:
+            continue
+
+        # Build once for the build and run its folders
+        command = [sys.executable, str(COIN_RUNNER), *[str(folder / case) for case in done],
+                   "--defs", build_name, "--build", str(build / "obj"), "--jobs", str(jobs),
+                   "--flags", flags]
+        results = {}
+        process = subprocess.Popen(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                   text=True, errors="replace")
+        for line in process.stdout:
+            line = line.rstrip()
+            log(f"  {build_name}: {line}" if line else "")
+            match = re.match(r"^\[\d+/\d+\] (\S+): (PASS|FAIL)\b", line)
+            if match:
+                results[match.group(1)] = match.group(2) == "PASS"
+        if process.wait() == BUILD_ERROR:
+            log(f"coin: the {build_name} coverage build FAILED")
+            sys.exit(BUILD_ERROR)
+
+        # Keep the data of every run, and stop on a passing run without data
+        for case in done:
+            data = folder / case / "coverage.dat"
+            passed = results.get(case, False)
+            if not passed:
+                failed.append(f"{build_name}/{case}")
+            if data.exists():
+                files.append(data)
+            elif passed:
+                log(f"data: {build_name}/{case} passed but left no coverage.dat")
+                sys.exit(DATA_ERROR)
+    return failed, files
+
+
+def coin_cover_points(merged, per_test):
+    """Return (label, count, tests that hit it, order) for every point of the coin cover file."""
+    def label(point):
+        if Path(point.get("f", "")).name != COIN_COVER_FILE.name:
+            return None
+        if point.get("page", "").startswith("v_user/"):
+            return point["o"]
+        if point.get("page", "").startswith("v_covergroup/"):
+            return point["h"]
+        return None
+
+    found = {}
+    for point in read_points(merged):
+        name = label(point)
+        if name is not None:
+            found[name] = [(int(point["l"]), name), point["count"], []]
+    for name, points in per_test.items():
+        for point in points:
+            key = label(point)
+            if key in found and point["count"]:
+                found[key][2].append(name)
+    return sorted(((key, count, tests, order) for key, (order, count, tests) in found.items()),
+                  key=lambda item: item[3])
+
+
+def measure_block(build, info, sources, exclusions, title):
+    """Measure one block, write its lists of missed and excluded lines, return the figures."""
+    for source in sources:
+        if str(source) not in info and re.search(r"\b(always\w*|assign)\b", source.read_text()):
+            log(f"data: no coverage points for {source.name}, which contains logic")
             sys.exit(DATA_ERROR)
-    else:
-        folder = snapshot_rtl(build)
+    rows, missed, dropped_points = measure(info, sources, exclusions)
+    (build / "excluded.txt").write_text("\n".join(dropped_points) + "\n")
+    line_hit = sum(r[1] for r in rows)
+    line_total = sum(r[2] for r in rows)
+    branch_hit = sum(r[3] for r in rows)
+    branch_total = sum(r[4] for r in rows)
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+
+    report = [title, ""]
+    report += format_table(rows)
+    report += ["", f"overall lines    {line_hit}/{line_total} = {line_percent:.2f} %",
+               f"overall branches {branch_hit}/{branch_total} = {branch_percent:.2f} %", ""]
+    return report, missed, line_percent, branch_percent
+
+
+def report_points(points):
+    report = ["Cover points", ""]
+    report.append(f"{'Point':<36} {'Count':>9} {'Result':<7} Tests")
+    for label, count, tests, _ in points:
+        result = "hit" if count else "MISSED"
+        report.append(f"{label:<36} {count:>9} {result:<7} {' '.join(tests)}")
+    hit_points = sum(1 for p in points if p[1])
+    report += ["", f"cover points hit: {hit_points} of {len(points)}", ""]
+    return report
+
+
+def report_gaps(build, exclusions, missed):
+    """Report the exclusions that matched nothing or hide executed lines, and list the gaps."""
+    report = []
+    for rule in exclusions:
+        if not rule.matched:
+            report.append(f"exclusion {rule.where} matches no coverage point")
+        if rule.hit:
+            report.append(f"exclusion {rule.where} hides executed lines "
+                          f"{', '.join(map(str, sorted(set(rule.hit))))}")
+
+    gaps = [""]
+    for name, entries in missed.items():
+        gaps.append(f"{name}")
+        for number, count, arms, content in entries:
+            arms_text = f" [{' '.join(arms)} not taken]" if arms else ""
+            gaps.append(f"  {number:>4} {count:>9}{arms_text}  {content}")
+    (build / "missed.txt").write_text("\n".join(gaps[1:]) + "\n")
+
+    report.append(f"missed lines and branches listed in {build / 'missed.txt'}")
+    report.append(f"excluded lines and branches listed in {build / 'excluded.txt'}")
+    return report
+
+
+def engine(args, build, folder):
+    """Measure the engine, print its report and return its exit code."""
+    start = time.time()
     sources, interfaces = rtl_sources(folder)
     exclusions = read_exclusions(args.exclusions, folder)
     log(f"rtl: {len(sources)} files measured, "
@@ -382,55 +537,13 @@ def main():
     # Merge and measure
     merged, info_path = merge(build, files)
     info = read_info(info_path)
-    for source in sources:
-        if str(source) not in info and re.search(r"\b(always\w*|assign)\b", source.read_text()):
-            log(f"data: no coverage points for {source.name}, which contains logic")
-            sys.exit(DATA_ERROR)
-    rows, missed, dropped_points = measure(info, sources, exclusions)
-    (build / "excluded.txt").write_text("\n".join(dropped_points) + "\n")
-    line_hit = sum(r[1] for r in rows)
-    line_total = sum(r[2] for r in rows)
-    branch_hit = sum(r[3] for r in rows)
-    branch_total = sum(r[4] for r in rows)
-    line_percent = percent(line_hit, line_total)
-    branch_percent = percent(branch_hit, branch_total)
-
-    # Report the table and the overall figures
-    report = ["Line and branch coverage", ""]
-    report += format_table(rows)
-    report += ["", f"overall lines    {line_hit}/{line_total} = {line_percent:.2f} %",
-               f"overall branches {branch_hit}/{branch_total} = {branch_percent:.2f} %", ""]
+    report, missed, line_percent, branch_percent = measure_block(
+        build, info, sources, exclusions, "Line and branch coverage")
 
     # Report the cover points and the tests that hit them
     per_test = {path.parent.name: read_points(path) for path in files}
-    points = cover_points(merged, per_test)
-    report += ["Cover points", ""]
-    report.append(f"{'Point':<36} {'Count':>9} {'Result':<7} Tests")
-    for label, count, tests, _ in points:
-        result = "hit" if count else "MISSED"
-        report.append(f"{label:<36} {count:>9} {result:<7} {' '.join(tests)}")
-    hit_points = sum(1 for p in points if p[1])
-    report += ["", f"cover points hit: {hit_points} of {len(points)}", ""]
-
-    # Report the exclusions that matched nothing or hide executed lines
-    for rule in exclusions:
-        if not rule.matched:
-            report.append(f"exclusion {rule.where} matches no coverage point")
-        if rule.hit:
-            report.append(f"exclusion {rule.where} hides executed lines "
-                          f"{', '.join(map(str, sorted(set(rule.hit))))}")
-
-    # List every line still missed
-    gaps = [""]
-    for name, entries in missed.items():
-        gaps.append(f"{name}")
-        for number, count, arms, content in entries:
-            arms_text = f" [{' '.join(arms)} not taken]" if arms else ""
-            gaps.append(f"  {number:>4} {count:>9}{arms_text}  {content}")
-    (build / "missed.txt").write_text("\n".join(gaps[1:]) + "\n")
-
-    report.append(f"missed lines and branches listed in {build / 'missed.txt'}")
-    report.append(f"excluded lines and branches listed in {build / 'excluded.txt'}")
+    report += report_points(cover_points(merged, per_test))
+    report += report_gaps(build, exclusions, missed)
     (build / "report.txt").write_text("\n".join(report) + "\n")
     for line in report:
         log(line)
@@ -446,6 +559,106 @@ def main():
         return 1
     log(f"PASS: lines {line_percent:.2f} %, branches {branch_percent:.2f} %")
     return 0
+
+
+def coin(args, build, folder):
+    """Measure the coincidence processor, print its report and return its exit code."""
+    start = time.time()
+    build = build / "coin"
+    build.mkdir(parents=True, exist_ok=True)
+    sources, interfaces = rtl_sources(folder / "coin")
+    exclusions = read_exclusions(args.coin_exclusions, folder / "coin")
+    log(f"coin rtl: {len(sources)} files measured, "
+        f"{len(interfaces)} interface files without logic left out")
+
+    # Run every case with its own coverage file
+    failed = []
+    if args.report_only:
+        files = sorted((build / "tests").glob("*/*/coverage.dat"))
+    else:
+        failed, files = run_coin(build, args.jobs)
+    if not files:
+        log(f"data: no coverage.dat under {build / 'tests'}")
+        sys.exit(DATA_ERROR)
+
+    # Merge and measure
+    merged, info_path = merge(build, files)
+    info = read_info(info_path)
+    report, missed, line_percent, branch_percent = measure_block(
+        build, info, sources, exclusions, "Coincidence processor line and branch coverage")
+
+    # Report the cover points and the cases that hit them
+    per_test = {f"{path.parent.parent.name}/{path.parent.name}": read_points(path)
+                for path in files}
+    points = coin_cover_points(merged, per_test)
+    if not points:
+        log(f"data: no cover points of {COIN_COVER_FILE.name} in {merged}")
+        sys.exit(DATA_ERROR)
+    report += report_points(points)
+    report += report_gaps(build, exclusions, missed)
+    (build / "report.txt").write_text("\n".join(report) + "\n")
+    for line in report:
+        log(line)
+
+    # Judge the figures, the cover points and the runs
+    log(f"\ncoin time {time.time() - start:.0f} s")
+    missed_points = [label for label, count, _, _ in points if not count]
+    verdict = 0
+    if failed:
+        log(f"FAIL: {len(failed)} coin runs failed: {' '.join(failed)}")
+        verdict = 1
+    if line_percent < args.threshold or branch_percent < args.threshold:
+        log(f"FAIL: coin coverage under {args.threshold:g} % "
+            f"(lines {line_percent:.2f} %, branches {branch_percent:.2f} %)")
+        verdict = 1
+    if missed_points:
+        log(f"FAIL: {len(missed_points)} coin cover points missed: {' '.join(missed_points)}")
+        verdict = 1
+    if not verdict:
+        log(f"PASS: coin lines {line_percent:.2f} %, branches {branch_percent:.2f} %, "
+            f"{len(points)} of {len(points)} cover points hit")
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", type=Path, default=DEFAULT_BUILD, help="build folder")
+    parser.add_argument("--tests", type=Path,
+                        help="folder of engine test folders (default: generate them in the build "
+                             "folder)")
+    parser.add_argument("--jobs", type=int, default=2, help="tests run at once")
+    parser.add_argument("--threshold", type=float, default=THRESHOLD,
+                        help="lowest passing line and branch coverage in percent")
+    parser.add_argument("--exclusions", type=Path, default=HERE / "exclusions.txt")
+    parser.add_argument("--coin-exclusions", type=Path, default=HERE / "coin_exclusions.txt")
+    parser.add_argument("--block", choices=("all", "engine", "coin"), default="all",
+                        help="block to measure")
+    parser.add_argument("--report-only", action="store_true",
+                        help="reuse the coverage data of the last run")
+    args = parser.parse_args()
+
+    start = time.time()
+    build = args.build.resolve()
+    build.mkdir(parents=True, exist_ok=True)
+    if args.report_only:
+        folder = build / "rtl"
+        if not folder.is_dir():
+            log(f"data: no earlier run in {build}")
+            sys.exit(DATA_ERROR)
+    else:
+        folder = snapshot_rtl(build)
+
+    # Measure each block, then judge both
+    verdicts = {}
+    if args.block in ("all", "engine"):
+        verdicts["engine"] = engine(args, build, folder)
+    if args.block in ("all", "coin"):
+        log("")
+        verdicts["coin"] = coin(args, build, folder)
+    log(f"\nrun time {time.time() - start:.0f} s")
+    for name, code in verdicts.items():
+        log(f"{name}: {'PASS' if code == 0 else 'FAIL'}")
+    return 1 if any(verdicts.values()) else 0
 
 
 if __name__ == "__main__":

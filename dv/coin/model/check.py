@@ -197,6 +197,9 @@ def check(folder):
     else:
         log(f"  latency bound: {run.checked_bounds} records, worst margin "
             f"{run.worst_margin} cycles")
+        if run.backlogged:
+            log(f"  latency bound: {run.backlogged} records past the bound read from the ports "
+                "but within the bound with every backlog counted")
     if run.early_margin is not None:
         log(f"  earliest close: {run.early_checked} records, least margin {run.early_margin} "
             "cycles")

@@ -1030,14 +1030,15 @@ class Model:
             else:
                 self.judge(single, cycle)
                 entering.append(single)
-        if granted is not None:
-            single = self.buffers[granted].popleft()
-            self.grant_next = (granted + 1) % n
-            self.check(single, cycle)
+        # Buffer the new singles before the check, so a bound it works out counts their times
         for single in entering:
             self.buffers[single.stream].append(single)
             if self.idle_from is not None and self.first_entry is None:
                 self.first_entry = cycle
+        if granted is not None:
+            single = self.buffers[granted].popleft()
+            self.grant_next = (granted + 1) % n
+            self.check(single, cycle)
 
     def drop(self, single, verdict, cycle):
         single.verdict = verdict
@@ -1090,7 +1091,9 @@ class Model:
         depth = self.build.stream_depth
         verdict = "stored"
         if session.pending_count(stream) >= depth:
-            session.finalize(self.finalize_limit(cycle))
+            # The single under check is in neither a buffer nor the store, so the bound must
+            # stop below its time
+            session.finalize(min(self.finalize_limit(cycle), single.u))
             session.drop_certain(session.frontier(cycle))
             high = session.pending_count(stream)
             if high >= depth:
@@ -1243,7 +1246,12 @@ class Model:
         self.idle_from = cycle
         self.first_entry = None
         self.trusted.append(cycle)
-        self.session.add_certain(cycle, TOP)
+
+        # Certify only the singles stored so far, because the session can go on after the poll
+        # when ENABLE stays 1, and a later single must not inherit this cycle as its bound
+        last = self.session.last_stored
+        if last is not None:
+            self.session.add_certain(cycle, last.key)
 
     # Sync
     def sync(self, cycle):
@@ -1668,6 +1676,8 @@ class Model:
         self.matched = 0
         self.worst_margin = None
         self.checked_bounds = 0
+        self.backlogged = 0
+        self.past_bound = []
         for kind in (PROMPT, DELAYED):
             predicted = self.predicted_records(kind)
             self.records[kind] = predicted
@@ -1680,6 +1690,20 @@ class Model:
                 mine = [r for r in predicted if r.group.session.rst == epoch]
                 observed = [(h, w) for h, w in seen if self.resets.epoch(h) == epoch]
                 self.match_epoch(kind, epoch, mine, observed)
+
+        # A record past the bound read from the ports fails unless a backlog explains it
+        for label, number, record in self.past_bound:
+            margin = record.deadline - record.seen
+            backlog = self.backlog_bound(record)
+            if record.seen <= backlog:
+                self.backlogged += 1
+                continue
+            self.checked_bounds += 1
+            if self.worst_margin is None or margin < self.worst_margin:
+                self.worst_margin = margin
+            self.fail(f"{label} record {number} left at {record.seen}, {-margin} cycles past "
+                      f"the latency bound {record.deadline} and past {backlog}, the bound with "
+                      "every backlog counted")
 
     def match_epoch(self, kind, epoch, predicted, observed):
         label = "delayed" if kind else "prompt"
@@ -1703,13 +1727,15 @@ class Model:
                 continue
             self.matched += 1
             if record.applicable:
-                self.checked_bounds += 1
                 margin = record.deadline - cycle
-                if self.worst_margin is None or margin < self.worst_margin:
-                    self.worst_margin = margin
-                if margin < 0:
-                    self.fail(f"{label} record {number} left at {cycle}, {-margin} cycles past "
-                              f"the latency bound {record.deadline}")
+                if margin >= 0:
+                    self.checked_bounds += 1
+                    if self.worst_margin is None or margin < self.worst_margin:
+                        self.worst_margin = margin
+                    continue
+
+                # Judged once every record of both kinds is matched
+                self.past_bound.append((label, number, record))
         starts = self.resets.starts
         end = min(starts[epoch] if epoch < len(starts) else NEVER, self.trace.end + 1)
         if self.mismatches > 5:
@@ -1725,6 +1751,45 @@ class Model:
             elif last_epoch:
                 self.undecide(f"{label} record of the group at {record.group.opener.time40} is "
                               "still due when the run ends")
+
+    def backlog_bound(self, record):
+        """Return the latency bound with the work from C0 on counted from what the ports saw.
+
+        The bound read from the ports counts only the traffic near the group. After a stall,
+        or where multiples give more records than the output sends, older singles and records
+        still drain after C0, so each count is widened to everything not known to be done
+        before C0.
+        """
+        group = record.group
+        session = group.session
+        c0, seen = group.c0, record.seen
+        frontier = BOTTOM
+        for trusted in self.trusted:
+            if trusted < c0 and session.start <= trusted:
+                frontier = max(frontier, max((s.key for s in session.stored
+                                              if s.cycle < trusted), default=BOTTOM))
+        others = 0
+        for kind in (PROMPT, DELAYED):
+            for other in self.records[kind]:
+                if other.seen is None or other.group.session is not session:
+                    continue
+                if other.seen < c0:
+                    frontier = max(frontier, max(x.key for x in other.pair))
+                elif other.seen < seen and other is not record:
+                    others += 1
+        singles = sum(1 for s in session.stored if s.key > frontier and s.merge_lo < seen)
+        refused = 0
+        openers = 0
+        for kind in (PROMPT, DELAYED):
+            for other in session.closed[kind]:
+                if other.last.key <= frontier and other.after is not None and \
+                        other.after.key <= frontier:
+                    continue
+                if other.last.merge_lo >= seen:
+                    continue
+                refused += other.refused
+                openers += kind == DELAYED
+        return c0 + self.build.lat_fixed + singles + 2 * (others + refused) + openers
 
     def check_accesses(self):
         self.exact = 0

@@ -73,6 +73,9 @@ def build(test):
         test.single(cycle + 2, (first + 1) % n, time=time + 50, **test.random_payload())
         cycle += 12
 
+    # Let those pairs leave first, so the regions are known to be empty for the burst
+    cycle = test.quiesce(cycle + 10, margin=500, limit=80000, enable=1)
+
     # Two streams at a single a cycle each, more than one grant a cycle can drain
     time = test.now(cycle) - 20000
     for step in range(8):
