@@ -90,8 +90,5 @@ export HOLD_SLACK_MARGIN = 5
 # into the write ports of the queue macros, so the repair after global routing
 # works to a 25 ps hold margin (syn/pnr/grt_hold_margin.tcl).
 THY_GRT_HOLD_MARGIN_thy_ingest_flat = 25
-# thy_ref: after global routing 3 outputs missed BC hold by up to 5.4 ps at the
-# 5 ps margin, so it gets the same 25 ps repair.
-THY_GRT_HOLD_MARGIN_thy_ref_flat = 25
 export THY_GRT_HOLD_MARGIN = $(THY_GRT_HOLD_MARGIN_$(THY_DESIGN))
 export PRE_GLOBAL_ROUTE_TCL = $(if $(THY_GRT_HOLD_MARGIN),$(THY_ROOT)/syn/pnr/grt_hold_margin.tcl)
