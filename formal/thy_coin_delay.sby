@@ -1,0 +1,40 @@
+# Opener queue of the delayed unit never fills at OPENER_DEPTH 6, unbounded (k-induction)
+# Each task holds the largest DELAY that the joint rules accept for its WINDOW.
+# Environment: merged singles rise in time and are held until taken, and the bound stays
+# below every later single. An opener is pushed only with a take and more than WINDOW after
+# the previous opener, which covers every opener choice of the prompt unit. prompt_ready is
+# free, there is no reload, and times are 7-bit signed values widened to 40 bits.
+
+[tasks]
+window0
+window1
+window3
+
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+window0: read_slang -DFORMAL -DTHY_COIN_N_STREAMS=4 -DTHY_COIN_STREAM_DEPTH=8 -DTHY_COIN_MAX_GROUP=4 -DTHY_COIN_OPENER_DEPTH=6 thy_coin_pkg.sv thy_coin_cfg_if.sv thy_coin_merged_if.sv thy_coin_opener_if.sv thy_coin_accept_if.sv thy_coin_record_if.sv thy_coin_count_if.sv thy_coin_group_if.sv thy_coin_pairs.sv thy_coin_delay.sv thy_coin_delay_prop.sv -G WINDOW=0 -G DELAY=4 --top thy_coin_delay_prop
+window1: read_slang -DFORMAL -DTHY_COIN_N_STREAMS=4 -DTHY_COIN_STREAM_DEPTH=8 -DTHY_COIN_MAX_GROUP=4 -DTHY_COIN_OPENER_DEPTH=6 thy_coin_pkg.sv thy_coin_cfg_if.sv thy_coin_merged_if.sv thy_coin_opener_if.sv thy_coin_accept_if.sv thy_coin_record_if.sv thy_coin_count_if.sv thy_coin_group_if.sv thy_coin_pairs.sv thy_coin_delay.sv thy_coin_delay_prop.sv -G WINDOW=1 -G DELAY=8 --top thy_coin_delay_prop
+window3: read_slang -DFORMAL -DTHY_COIN_N_STREAMS=4 -DTHY_COIN_STREAM_DEPTH=8 -DTHY_COIN_MAX_GROUP=4 -DTHY_COIN_OPENER_DEPTH=6 thy_coin_pkg.sv thy_coin_cfg_if.sv thy_coin_merged_if.sv thy_coin_opener_if.sv thy_coin_accept_if.sv thy_coin_record_if.sv thy_coin_count_if.sv thy_coin_group_if.sv thy_coin_pairs.sv thy_coin_delay.sv thy_coin_delay_prop.sv -G WINDOW=3 -G DELAY=16 --top thy_coin_delay_prop
+hierarchy -top thy_coin_delay_prop
+# Let the pair unit take a closed group in any cycle, which covers every stall it can cause
+cutpoint w:u_dut.closed.ready
+prep -top thy_coin_delay_prop
+
+[files]
+../rtl/coin/thy_coin_pkg.sv
+../rtl/coin/thy_coin_cfg_if.sv
+../rtl/coin/thy_coin_merged_if.sv
+../rtl/coin/thy_coin_opener_if.sv
+../rtl/coin/thy_coin_accept_if.sv
+../rtl/coin/thy_coin_record_if.sv
+../rtl/coin/thy_coin_count_if.sv
+../rtl/coin/thy_coin_group_if.sv
+../rtl/coin/thy_coin_pairs.sv
+../rtl/coin/thy_coin_delay.sv
+thy_coin_delay_prop.sv
