@@ -37,15 +37,31 @@ Interface               Contract
 Ports and arbiter
 -----------------
 
-Each port keeps two entries in flops, holding the extended time with the late
-and early flags decided at the take. To extend a stamp, a port subtracts only
-the low 20 bits and picks the high part from that of ``now`` plus one, zero or
-minus one. Stage 1 registers the grant of ``thy_coin_arb``. Stage 2 applies
-rules 1 to 5 of the coincidence processor specification, section "Checks", with
-the last accepted time forwarded from stage 3 for a single of the same stream.
-Stage 3 applies the region rule, writes the store and strobes the verdict. A
-take reaches the store write after 3 to ``2*N_STREAMS + 2`` cycles (measured,
-98 at the default build, where ``P_WAIT`` is 104).
+Each port keeps two entries in flops, holding the 20-bit stamp, the two low
+bits of the high part of the extended time, and the late and early flags
+decided at the take. To extend a stamp, a port subtracts only the low 20 bits
+and picks the high part from that of ``now`` plus one, zero or minus one.
+Stage 1 registers the grant of ``thy_coin_arb`` together with the head entry
+of the granted port, which the one-hot grant selects. Stage 2 restores the
+high part and applies rules 1 to 5 of the coincidence processor
+specification, section "Checks", with the last accepted time forwarded from
+stage 3 for a single of the same stream. Stage 3 applies the region rule,
+writes the store and strobes the verdict. A take reaches the store write after
+3 to ``2*N_STREAMS + 2`` cycles (measured, 98 at the default build, where
+``P_WAIT`` is 104).
+
+The high part can be restored from two bits because ``now`` advances by at
+most ``P_WAIT*TICK`` between the take and stage 2, which is far below
+``2**20``. The high part of ``now`` has therefore moved by at most one since
+the take, and the high part of the single lies between that of ``now`` minus
+two and plus one. The order check compares on all 40 bits.
+
+A sweep counter visits one stream per cycle and raises its last accepted time
+to ``floor_time`` when it lies below. This keeps the 40-bit order compare from
+wrapping on a stream that stays idle. The raise decides no verdict, because a
+single that is not late always lies above ``floor_time``. If you change the
+port buffers, keep the wait from take to stage 2 well inside ``2**20 / TICK``
+cycles.
 
 Store and leaf buffers
 ----------------------
@@ -147,7 +163,7 @@ behind ``thy_coin_ram_1r1w``. It keeps an array of up to 4,096 bits in flops
 and builds a larger one from ASAP7 ``fakeregfile_128x64`` tiles (128 x 64
 bits), ``ceil(WIDTH/64)`` across and ``ceil(DEPTH/128)`` down, and a registered
 row select. A read takes one cycle either way. Everything else is flops, the
-largest arrays being the port buffers (96 x 101 bits), the node FIFOs (96 x
+largest arrays being the port buffers (96 x 83 bits), the node FIFOs (96 x
 51), the opener queue (60 x 104) and the acceptance table (48 x 48).
 
 ============== =============== ==================== =======
@@ -157,6 +173,38 @@ Key            1,536 x 40      1 across, 12 down    store
 Payload        1,536 x 58      1 across, 12 down    store
 Total                          24
 ============== =============== ==================== =======
+
+Synthesis
+---------
+
+``make synth-coin`` synthesizes the default build with Yosys through the
+OpenROAD flow and ``syn/config.mk``, times the netlist at the slow (WC) and
+fast (BC) corners with ``syn/sta.tcl``, and prints the figures with
+``syn/report.py``. It fails when a setup path at WC has negative slack. Set
+``SYNTH_WORK`` to a build folder of your own, because the netlist and reports
+go there (``results/asap7/thy_coin_top/base/1_2_yosys.v``, ``sta_coin/`` and
+``report_thy_coin_top.txt``). A run takes about 40 minutes and 1.7 GB, most of
+it in ABC.
+
+============================== ============
+Result at the default build    Figure
+============================== ============
+Cells                          323,258
+Flip-flops                     48,647
+``fakeregfile_128x64`` macros  24
+Worst setup slack, WC          16.6 ps
+Worst setup slack, BC          532.4 ps
+Worst register path slack, WC  411.0 ps
+============================== ============
+
+The worst WC path is the APB read from ``paddr`` to ``prdata``. It is
+combinational because ``pready`` is high in every access phase, so it has only
+the 40 % of the period that the port delays leave. Before placement the
+fan-out of ``paddr[2]`` into the read decoders is a chain of twelve buffers
+(about 700 ps), which layout replaces with a buffer tree. The worst register
+path runs from the key fetch arbiter of the store through the key RAM read
+address. Hold slack at BC is negative before clock-tree synthesis (down to
+-21.6 ps) and is repaired in layout.
 
 Reset and reload
 ----------------

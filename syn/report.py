@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Synthesis and timing figures"""
 
+import argparse
 import re
 import sys
 from collections import Counter
@@ -30,6 +31,15 @@ def read_cells(stat_path):
         if match:
             cells[match.group(2)] += int(match.group(1))
     return cells
+
+
+def read_unit_flops(netlist):
+    units = Counter()
+    for line in netlist.read_text().splitlines():
+        match = re.match(r"^\s+DFF\S+\s+\\?([A-Za-z0-9_]+)\.", line)
+        if match:
+            units[match.group(1)] += 1
+    return units
 
 
 def read_paths(path_report):
@@ -67,10 +77,17 @@ def print_paths(paths, label=None):
 
 
 def main():
-    work = Path(sys.argv[1] if len(sys.argv) > 1 else "/work/build/synth")
-    corner = sys.argv[2].lower() if len(sys.argv) > 2 else "wc"
-    stat = work / "reports/asap7/thy_top/base/synth_stat.txt"
-    sta = work / "sta"
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("work", nargs="?", default="/work/build/synth", help="flow work folder")
+    parser.add_argument("corner", nargs="?", default="WC", help="corner of the path tables")
+    parser.add_argument("--design", default="thy_top", help="synthesized top module")
+    parser.add_argument("--sta", help="sta.tcl report folder, WORK/sta by default")
+    args = parser.parse_args()
+    work = Path(args.work)
+    corner = args.corner.lower()
+    stat = work / f"reports/asap7/{args.design}/base/synth_stat.txt"
+    sta = Path(args.sta) if args.sta else work / "sta"
+    print(f"report: {args.design} in {work}")
 
     # Read the cell statistics
     print(f"report: reading {stat}")
@@ -100,6 +117,14 @@ def main():
     for cell in sorted(c for c in cells if c.startswith("fake")):
         print(f"{cell:<22}{cells[cell]:>6}")
 
+    # Flip-flops by unit, from the register names kept in the netlist
+    netlist = work / f"results/asap7/{args.design}/base/1_2_yosys.v"
+    if netlist.exists():
+        print()
+        print(f"{'unit':<18}{'flip-flops':>10}")
+        for unit, count in sorted(read_unit_flops(netlist).items()):
+            print(f"{unit:<18}{count:>10}")
+
     # Most used cells
     print()
     print(f"{'cell':<28}{'count':>8}")
@@ -120,7 +145,7 @@ def main():
     # Ten worst setup paths
     print()
     print(f"report: ten worst setup paths at {corner.upper()}")
-    paths = read_paths(sta / f"{corner}_setup_paths.rpt")
+    paths = sorted(read_paths(sta / f"{corner}_setup_paths.rpt"), key=lambda path: path["slack"])
     print_paths(paths[:10])
 
     # Worst setup path per unit
@@ -134,9 +159,28 @@ def main():
         print()
         print(f"report: worst rst_n path {reset[0]['slack']:.1f} ps to {reset[0]['end']}")
 
-    failing = [path for path in paths if path["slack"] < 0]
+    # Totals of the other corners timed
+    for other in sorted(sta.glob("*_summary.rpt")):
+        if other != summary:
+            print()
+            print(f"report: reading {other}")
+            for line in other.read_text().splitlines():
+                if line.strip():
+                    print(f"  {line.strip()}")
+
+    if not paths:
+        print()
+        print("report: FAIL, no setup path found in the path report")
+        return 1
+    summary_worst = re.search(r"^worst slack max (-?[\d.]+)", summary.read_text(), re.M)
+    if not summary_worst:
+        print()
+        print("report: FAIL, no worst setup slack in the timing summary")
+        return 1
+    worst = min([float(summary_worst.group(1))] + [path["slack"] for path in paths])
+    failing = [path for path in paths if path["slack"] < 0] or worst < 0
     print()
-    print(f"report: {'FAIL' if failing else 'PASS'}, worst setup slack {paths[0]['slack']:.1f} ps")
+    print(f"report: {'FAIL' if failing else 'PASS'}, worst setup slack {worst:.1f} ps")
     return 1 if failing else 0
 
 

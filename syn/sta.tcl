@@ -1,6 +1,12 @@
 # Pre-layout timing of the synthesized netlist
 
 set corner [expr {[info exists ::env(STA_CORNER)] ? $::env(STA_CORNER) : "WC"}]
+set design [expr {[info exists ::env(STA_DESIGN)] ? $::env(STA_DESIGN) : "thy_top"}]
+if {[info exists ::env(STA_UNITS)]} {
+  set units $::env(STA_UNITS)
+} else {
+  set units {u_ingest u_norm u_coarse u_ref u_dist u_knn u_time u_ctrl}
+}
 set netlist $::env(STA_NETLIST)
 set out_dir $::env(STA_OUT)
 set lib_dir [file join $::env(FLOW_HOME) platforms asap7 lib NLDM]
@@ -26,7 +32,7 @@ foreach lib $libs {
 # Link and constrain
 puts "sta: reading [file tail $netlist]"
 read_verilog $netlist
-link_design thy_top
+link_design $design
 read_sdc $::env(STA_SDC)
 
 # Report reset fan-out on its own
@@ -50,7 +56,7 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 -forma
 # Worst path per unit
 puts "sta: worst path per unit"
 file delete $prefix\_units.rpt
-foreach unit {u_ingest u_norm u_coarse u_ref u_dist u_knn u_time u_ctrl} {
+foreach unit $units {
   report_checks -path_delay max -to [get_cells "$unit.*"] -fields {fanout} -digits 1 >> $prefix\_units.rpt
 }
 

@@ -16,15 +16,20 @@ module thy_coin_in
   localparam int unsigned HIGH_W = TIME_W - STAMP_W;
   localparam int unsigned FILL_PORT_W = $clog2(PORT_DEPTH + 1);
   localparam int unsigned SLOT_PORT_W = $clog2(PORT_DEPTH);
+  localparam int unsigned HIGH_TAG_W = 2;
 
-  // Buffered single, judged at its take
+  // Buffered single, judged at its take. The extended time keeps only the two
+  // low bits of its high part.
   typedef struct packed {
-    logic [TIME_W-1:0] time_ext;
-    logic              time_valid;
-    logic              late;
-    logic              early;
-    payload_t          payload;
+    logic [HIGH_TAG_W-1:0] high_tag;
+    logic [STAMP_W-1:0]    stamp;
+    logic                  time_valid;
+    logic                  late;
+    logic                  early;
+    payload_t              payload;
   } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
 
   // True when a is before b on the wrapping time line
   function automatic logic earlier(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
@@ -33,42 +38,49 @@ module thy_coin_in
     return difference[TIME_W-1];
   endfunction
 
-  logic                                        ready_q;
-  logic                                        port_ready;
-  logic                                        reload_q;
-  logic                                        forget;
-  logic     [  N_STREAMS-1:0]                  take;
-  logic     [  N_STREAMS-1:0]                  enter;
-  logic     [  N_STREAMS-1:0]                  full_port;
-  logic     [  N_STREAMS-1:0]                  nonempty;
-  logic     [  N_STREAMS-1:0]                  grant;
-  logic                                        grant_any;
-  logic     [   STREAM_W-1:0]                  grant_index;
-  logic     [  N_STREAMS-1:0][FILL_PORT_W-1:0] fill_q;
-  logic     [  N_STREAMS-1:0][SLOT_PORT_W-1:0] head_q;
-  entry_t   [  N_STREAMS-1:0][ PORT_DEPTH-1:0] buffer_q;
-  logic     [  N_STREAMS-1:0][     TIME_W-1:0] last_q;
+  logic                                      ready_q;
+  logic                                      port_ready;
+  logic                                      reload_q;
+  logic                                      forget;
+  logic     [N_STREAMS-1:0]                  take;
+  logic     [N_STREAMS-1:0]                  enter;
+  logic     [N_STREAMS-1:0]                  full_port;
+  logic     [N_STREAMS-1:0]                  nonempty;
+  logic     [N_STREAMS-1:0]                  grant;
+  logic                                      grant_any;
+  logic     [ STREAM_W-1:0]                  grant_index;
+  logic     [N_STREAMS-1:0][FILL_PORT_W-1:0] fill_q;
+  logic     [N_STREAMS-1:0][SLOT_PORT_W-1:0] head_q;
+  entry_t   [N_STREAMS-1:0][ PORT_DEPTH-1:0] buffer_q;
+  logic     [N_STREAMS-1:0][     TIME_W-1:0] last_q;
 
-  logic                                        grant_valid_q;
-  logic     [   STREAM_W-1:0]                  grant_stream_q;
-  logic     [SLOT_PORT_W-1:0]                  grant_slot_q;
+  logic     [ STREAM_W-1:0]                  sweep_q;
+  logic                                      sweep_raise;
 
-  entry_t                                      granted;
-  logic     [     TIME_W-1:0]                  granted_last;
-  logic                                        forward;
-  logic                                        before_ahead;
-  logic                                        before_last;
-  logic                                        order_fail;
-  logic                                        energy_fail;
-  verdict_e                                    judged;
+  logic     [N_STREAMS-1:0][    ENTRY_W-1:0] head_entry;
+  logic     [  ENTRY_W-1:0]                  granted_entry;
+  logic                                      grant_valid_q;
+  logic     [ STREAM_W-1:0]                  grant_stream_q;
+  entry_t                                    grant_entry_q;
 
-  logic                                        pick_valid_q;
-  logic     [   STREAM_W-1:0]                  pick_stream_q;
-  logic     [     TIME_W-1:0]                  pick_time_q;
-  payload_t                                    pick_payload_q;
-  verdict_e                                    pick_verdict_q;
-  logic                                        pick_accepted;
-  logic                                        region_full;
+  entry_t                                    granted;
+  logic     [   HIGH_W-1:0]                  granted_high;
+  logic     [   TIME_W-1:0]                  granted_time;
+  logic     [   TIME_W-1:0]                  granted_last;
+  logic                                      forward;
+  logic                                      before_ahead;
+  logic                                      before_last;
+  logic                                      order_fail;
+  logic                                      energy_fail;
+  verdict_e                                  judged;
+
+  logic                                      pick_valid_q;
+  logic     [ STREAM_W-1:0]                  pick_stream_q;
+  logic     [   TIME_W-1:0]                  pick_time_q;
+  payload_t                                  pick_payload_q;
+  verdict_e                                  pick_verdict_q;
+  logic                                      pick_accepted;
+  logic                                      region_full;
 
   // Hold every port off in reset and in the cycle after it
   always_ff @(posedge clk) begin
@@ -113,25 +125,27 @@ module thy_coin_in
   logic [HIGH_W-1:0] now_high;
   logic [HIGH_W-1:0] now_high_up;
   logic [HIGH_W-1:0] now_high_down;
+  logic [HIGH_W-1:0] now_high_back;
   logic [ STAMP_W:0] late_limit;
   logic [ STAMP_W:0] lead_limit;
 
   assign now_high = cfg.now[TIME_W-1:STAMP_W];
   assign now_high_up = now_high + 1'b1;
   assign now_high_down = now_high - 1'b1;
+  assign now_high_back = now_high - HIGH_W'(2);
   assign late_limit = {1'b0, cfg.late_limit};
   assign lead_limit = -{1'b0, cfg.lead};
 
   entry_t [N_STREAMS-1:0] arriving;
 
   for (genvar s = 0; s < N_STREAMS; s++) begin : g_extend
-    logic [AXIS_IN_W-1:0] beat;
-    logic [  STAMP_W-1:0] stamp;
-    logic [    STAMP_W:0] lag_wide;
-    logic [    STAMP_W:0] lag;
-    logic                 borrow;
-    logic [          1:0] high_select;
-    logic [   HIGH_W-1:0] high;
+    logic [ AXIS_IN_W-1:0] beat;
+    logic [   STAMP_W-1:0] stamp;
+    logic [     STAMP_W:0] lag_wide;
+    logic [     STAMP_W:0] lag;
+    logic                  borrow;
+    logic [           1:0] high_select;
+    logic [HIGH_TAG_W-1:0] high_tag;
 
     assign beat = s_axis_tdata[s*AXIS_IN_W+:AXIS_IN_W];
     assign stamp = beat[IN_TIME_LSB+:STAMP_W];
@@ -143,13 +157,14 @@ module thy_coin_in
 
     always_comb begin
       case (high_select)
-        2'b01:   high = now_high_down;
-        2'b10:   high = now_high_up;
-        default: high = now_high;
+        2'b01:   high_tag = now_high_down[HIGH_TAG_W-1:0];
+        2'b10:   high_tag = now_high_up[HIGH_TAG_W-1:0];
+        default: high_tag = now_high[HIGH_TAG_W-1:0];
       endcase
     end
 
-    assign arriving[s].time_ext = {high, stamp};
+    assign arriving[s].high_tag = high_tag;
+    assign arriving[s].stamp = stamp;
     assign arriving[s].time_valid = beat[IN_TIME_VALID];
     assign arriving[s].late = $signed(lag) > $signed(late_limit);
     assign arriving[s].early = $signed(lag) < $signed(lead_limit);
@@ -204,23 +219,47 @@ module thy_coin_in
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (grant_any) begin
-      grant_stream_q <= grant_index;
-      grant_slot_q   <= head_q[grant_index];
+  // Select the head entry of the granted port
+  for (genvar s = 0; s < N_STREAMS; s++) begin : g_head
+    assign head_entry[s] = buffer_q[s][head_q[s]];
+  end
+
+  always_comb begin
+    granted_entry = '0;
+    for (int s = 0; s < int'(N_STREAMS); s++) begin
+      granted_entry = granted_entry | (head_entry[s] & {ENTRY_W{grant[s]}});
     end
   end
 
-  // Read the granted single. Its place is free from now on, but a take
-  // writes it only at the end of this cycle.
-  assign granted = buffer_q[grant_stream_q][grant_slot_q];
+  always_ff @(posedge clk) begin
+    if (grant_any) begin
+      grant_stream_q <= grant_index;
+      grant_entry_q  <= entry_t'(granted_entry);
+    end
+  end
+
+  assign granted = grant_entry_q;
+
+  // Restore the high part from its two kept bits. Now moves by far less than
+  // 2**STAMP_W in the P_WAIT cycles before this check, so the high part lies
+  // between now_high - 2 and now_high + 1.
+  always_comb begin
+    case (now_high[HIGH_TAG_W-1:0] - granted.high_tag)
+      2'd0:    granted_high = now_high;
+      2'd1:    granted_high = now_high_down;
+      2'd2:    granted_high = now_high_back;
+      default: granted_high = now_high_up;
+    endcase
+  end
+
+  assign granted_time = {granted_high, granted.stamp};
 
   // Check order against the last accepted time, forwarded from the single
   // ahead when it is of the same stream
   assign forward = pick_accepted && (pick_stream_q == grant_stream_q);
   assign granted_last = last_q[grant_stream_q];
-  assign before_ahead = earlier(granted.time_ext, pick_time_q);
-  assign before_last = earlier(granted.time_ext, granted_last);
+  assign before_ahead = earlier(granted_time, pick_time_q);
+  assign before_last = earlier(granted_time, granted_last);
   assign order_fail = forward ? before_ahead : before_last;
   assign energy_fail = (granted.payload.energy < cfg.e_low) ||
       (granted.payload.energy > cfg.e_high);
@@ -252,7 +291,7 @@ module thy_coin_in
   always_ff @(posedge clk) begin
     if (grant_valid_q) begin
       pick_stream_q <= grant_stream_q;
-      pick_time_q <= granted.time_ext;
+      pick_time_q <= granted_time;
       pick_payload_q <= granted.payload;
       pick_verdict_q <= judged;
     end
@@ -271,6 +310,22 @@ module thy_coin_in
   assign count.verdict = (pick_accepted && region_full) ? VERDICT_REGION : pick_verdict_q;
   assign count.verdict_stream = pick_stream_q;
 
+  // Raise the last accepted times to floor_time one stream per cycle. The
+  // raise only keeps the order compare from wrapping on an idle stream, and
+  // it changes no verdict, because a single that is not late lies above
+  // floor_time.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_q <= '0;
+    end else if (sweep_q == STREAM_W'(N_STREAMS - 1)) begin
+      sweep_q <= '0;
+    end else begin
+      sweep_q <= sweep_q + 1'b1;
+    end
+  end
+
+  assign sweep_raise = earlier(last_q[sweep_q], cfg.floor_time);
+
   // Track the last accepted time of every stream
   for (genvar s = 0; s < N_STREAMS; s++) begin : g_last
     always_ff @(posedge clk) begin
@@ -280,7 +335,7 @@ module thy_coin_in
         last_q[s] <= cfg.floor_time;
       end else if (pick_accepted && (pick_stream_q == STREAM_W'(s))) begin
         last_q[s] <= pick_time_q;
-      end else if (earlier(last_q[s], cfg.floor_time)) begin
+      end else if (sweep_raise && (sweep_q == STREAM_W'(s))) begin
         last_q[s] <= cfg.floor_time;
       end
     end
