@@ -16,6 +16,10 @@ COIN_DEFS_default := THY_COIN_N_STREAMS=48 THY_COIN_STREAM_DEPTH=32 THY_COIN_MAX
 COIN_DEFS_small := THY_COIN_N_STREAMS=2 THY_COIN_STREAM_DEPTH=8 THY_COIN_MAX_GROUP=4 THY_COIN_OPENER_DEPTH=16
 COIN_DEFS_odd := THY_COIN_N_STREAMS=13 THY_COIN_STREAM_DEPTH=16 THY_COIN_MAX_GROUP=5 THY_COIN_OPENER_DEPTH=32
 COIN_DEFS_large := THY_COIN_N_STREAMS=64 THY_COIN_STREAM_DEPTH=64 THY_COIN_MAX_GROUP=16 THY_COIN_OPENER_DEPTH=64
+# Layout build: four streams keep a two-level merge tree, 128 slots keep the
+# key and payload RAMs on fakeregfile_128x64 macros, and the group and opener
+# sizes are the smallest the specification allows
+COIN_DEFS_layout := THY_COIN_N_STREAMS=4 THY_COIN_STREAM_DEPTH=32 THY_COIN_MAX_GROUP=4 THY_COIN_OPENER_DEPTH=16
 
 CHECKERS := $(sort $(wildcard rtl/chk/*.sv))
 COIN_CHECKERS := $(sort $(wildcard rtl/coin/chk/*.sv))
@@ -124,12 +128,19 @@ formal:
 mutants:
 	@python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
 
-# Synthesize the default build and time it at both corners, outside CI
+# Synthesize the default build of each block and time it at both corners, outside CI
 FLOW_HOME ?= /opt/orfs/flow
 SYNTH_WORK ?= $(abspath $(BUILD))/synth
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_top/base
+COIN_SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_coin_top/base
+COIN_STA = $(SYNTH_WORK)/sta_coin
+COIN_UNITS := u_in u_store u_merge u_prompt u_delay u_ctrl
 
-synth:
+.PHONY: synth-engine synth-coin
+
+synth: synth-engine synth-coin
+
+synth-engine:
 	@echo "synth: yosys through the OpenROAD flow in $(SYNTH_WORK)"
 	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) NUM_CORES=4 synth
 	@for corner in WC BC; do \
@@ -140,15 +151,31 @@ synth:
 	done
 	@python3 syn/report.py $(SYNTH_WORK) WC
 
-# Lay out every unit in the README's layout table, two runs at a time, outside CI
+synth-coin:
+	@echo "synth: thy_coin_top at the default build through the OpenROAD flow in $(SYNTH_WORK)"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+	  THY_DESIGN=thy_coin_top THY_DEFS="$(COIN_DEFS_default)" NUM_CORES=4 synth
+	@for corner in WC BC; do \
+	  STA_DESIGN=thy_coin_top STA_UNITS="$(COIN_UNITS)" STA_CORNER=$$corner STA_NETLIST=$(COIN_SYNTH_RESULTS)/1_2_yosys.v \
+	  STA_SDC=$(CURDIR)/syn/constraints.sdc STA_OUT=$(COIN_STA) FLOW_HOME=$(FLOW_HOME) \
+	  sta -no_init -no_splash -threads 4 -exit syn/sta.tcl > $(SYNTH_WORK)/sta_coin_$$corner.log 2>&1 \
+	  || { echo "synth: FAIL, see $(SYNTH_WORK)/sta_coin_$$corner.log"; exit 1; }; \
+	  grep '^sta:' $(SYNTH_WORK)/sta_coin_$$corner.log; \
+	done
+	@set -o pipefail; python3 syn/report.py $(SYNTH_WORK) WC --design thy_coin_top --sta $(COIN_STA) \
+	  | tee $(SYNTH_WORK)/report_thy_coin_top.txt
+
+# Lay out every unit in the README's layout table and the coincidence
+# processor at its layout build, two runs at a time, outside CI
 PNR_WORK ?= $(abspath $(BUILD))/pnr
 PNR_RUNS := knn_default ctrl_default coarse_default time_default ref_default dist_small ingest_default norm_small
+COIN_PNR_RUNS := coin_layout
 
-.PHONY: $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS))
 
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS)) || status=1; \
-	for run in $(PNR_RUNS); do \
+	@status=0; $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS)) || status=1; \
+	for run in $(PNR_RUNS) $(COIN_PNR_RUNS); do \
 	  grep -H 'verdict verdict' $(PNR_WORK)/$$run/verdict.txt || { echo "pnr: no verdict for $$run"; status=1; }; \
 	done; \
 	exit $$status
@@ -157,10 +184,27 @@ $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
 	  "$(DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/$*
 
-# Gate-level smoke test and reset check of the make synth netlist, outside CI
+# The coincidence processor has flat ports, so its top is laid out without a wrapper
+$(addprefix pnr-,$(COIN_PNR_RUNS)): pnr-coin_%:
+	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_coin_top $* "$(COIN_DEFS_$*)" $(PNR_WORK)/coin_$*
+
+# Gate-level smoke test and reset check of the make synth and make synth-coin
+# netlists, outside CI. Both blocks run even when the first fails.
+.PHONY: gls-engine gls-coin
+
 gls:
+	@status=0; $(MAKE) --no-print-directory gls-engine || status=1; \
+	$(MAKE) --no-print-directory gls-coin || status=1; \
+	exit $$status
+
+gls-engine:
 	@python3 dv/gls/run_gls.py --netlist $(SYNTH_WORK)/results/asap7/thy_top/base/1_2_yosys.v \
 	  --flow-home $(FLOW_HOME) --build $(abspath $(BUILD))/gls
+
+gls-coin:
+	@python3 dv/gls/run_gls.py --top thy_coin_top \
+	  --netlist $(SYNTH_WORK)/results/asap7/thy_coin_top/base/1_2_yosys.v \
+	  --params default --flow-home $(FLOW_HOME) --build $(abspath $(BUILD))/gls_coin
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Gate-level checks of the synthesized thy_top netlist: the smoke test and a reset from X."""
+"""Gate-level checks of a synthesized thy_top or thy_coin_top netlist: smoke test, reset from X."""
 
 import argparse
 import hashlib
+import importlib.util
 import os
 import re
 import resource
@@ -27,6 +28,17 @@ SMOKE = "smoke"
 CHECKS = ("smoke", "reset")
 HEARTBEAT = 300
 
+ENGINE_TOP = "thy_top"
+COIN_TOP = "thy_coin_top"
+COIN_GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
+COIN_RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
+COIN_HARNESS = HERE / "thy_coin_gls_reset.v"
+COIN_SHELL = HERE / "thy_coin_gls_top.sv"
+COIN_NETLIST_MODULE = "thy_coin_gls_netlist"
+COIN_DEFAULT_NETLIST = SYNTH_RESULTS.parents[1] / COIN_TOP / "base" / DEFAULT_NETLIST.name
+COIN_DEFAULT_BUILD = "default"
+COIN_RTL_TOP = REPO / "rtl" / "coin" / "thy_coin_top.sv"
+
 # Split the C++ of a partition into many units, so two compiler jobs share it
 # and no single job grows large
 OUTPUT_GROUPS = 24
@@ -38,6 +50,12 @@ sys.path.insert(0, str(TB_DIR))
 sys.path.insert(0, str(HERE))
 import run_tests  # noqa: E402
 import split_netlist  # noqa: E402
+
+# Load the coincidence processor runner under its own name, because the
+# engine's runner is already imported as run_tests
+coin_spec = importlib.util.spec_from_file_location("coin_run_tests", COIN_RUNNER)
+coin_runner = importlib.util.module_from_spec(coin_spec)
+coin_spec.loader.exec_module(coin_runner)
 
 MODULE = re.compile(r"^\s*(?:module|primitive)\s+(\\\S+|[A-Za-z_][\w$]*)", re.M)
 PORT_MISMATCH = re.compile(r"expects \d+ bits?, got \d+|[Pp]adding \d+ high bits|[Pp]ort .* width")
@@ -101,7 +119,7 @@ def defined_modules(paths):
     return names
 
 
-def check_inputs(netlist, flow_home):
+def check_inputs(netlist, flow_home, top=ENGINE_TOP, params=None):
     """Return the cell and macro model files, the cell types used and the problems found."""
     problems = []
     used = set()
@@ -127,8 +145,10 @@ def check_inputs(netlist, flow_home):
         parsed = split_netlist.Netlist(netlist)
     except ValueError as error:
         return cells, macros, used, [f"cannot read {netlist}: {error}"]
-    if parsed.name != "thy_top":
-        problems.append(f"{netlist} holds {parsed.name}, not thy_top")
+    if parsed.name != top:
+        problems.append(f"{netlist} holds {parsed.name}, not {top}")
+    if top == COIN_TOP:
+        problems += coin_build_problems(parsed, params)
     used = {kind for kind, _, _, _ in parsed.instances} - {"assign"}
     missing = sorted(used - defined_modules(cells + macros))
     if missing:
@@ -143,6 +163,19 @@ def check_inputs(netlist, flow_home):
     return cells, macros, used, problems
 
 
+def coin_build_problems(parsed, build):
+    """Compare the stream count of the netlist ports with the build the tests are made for."""
+    if build not in coin_runner.BUILDS:
+        return [f"unknown coincidence processor build {build}, expected one of "
+                f"{' '.join(coin_runner.BUILDS)}"]
+    streams = coin_runner.BUILDS[build][0]
+    width = parsed.port_width.get("s_axis_tvalid", ("", None))[1]
+    found = int(width.strip("[]").split(":")[0]) + 1 if width else 1
+    if found != streams:
+        return [f"the netlist has {found} streams, build {build} has {streams}"]
+    return []
+
+
 def verilator_cells(cells, used):
     """Swap the library's flop models for thy_gls_cells.v, return the files or a reason."""
     sequential = [path for path in cells if "SEQ" in path.name]
@@ -155,13 +188,13 @@ def verilator_cells(cells, used):
     return [path for path in cells if path not in sequential] + [FLOP_MODELS], None
 
 
-def split(args, netlist, cells, macros):
+def split(args, netlist, cells, macros, name=None):
     """Repackage the netlist into partitions, return the top file and the partition files."""
     out = args.build / "split"
     tool = HERE / "split_netlist.py"
-    value = digest([args.max_cells], [netlist, tool])
+    value = digest([args.max_cells] + ([name] if name else []), [netlist, tool])
     stamp = out / "split.sha256"
-    top = out / "thy_top.v"
+    top = out / f"{name or ENGINE_TOP}.v"
     if up_to_date(stamp, value, [top]):
         parts = sorted(out.glob(f"{split_netlist.PART_PREFIX}*.v"))
         log(f"smoke: partitions in {out} are up to date")
@@ -174,7 +207,8 @@ def split(args, netlist, cells, macros):
     log(f"smoke: splitting the netlist into partitions of at most {args.max_cells} instances")
     parsed = split_netlist.Netlist(netlist)
     outputs = split_netlist.output_pins(cells + macros)
-    top, parts = split_netlist.split(parsed, outputs, args.max_cells, out, "clk")
+    top, parts = split_netlist.split(parsed, outputs, args.max_cells, out, "clk",
+                                     top_name=name)
     stamp.write_text(value)
     log(f"smoke: split in {elapsed(start)}")
     return top, parts
@@ -184,6 +218,17 @@ def make(obj, makefile, target, args, label):
     """Compile a Verilated model with two jobs, return a reason or None."""
     command = ["make", "-C", str(obj), "-f", makefile, "-j", "2", f"OPT_FAST=-O{args.opt}",
                f"OPT_SLOW=-O{args.opt}", f"OPT_GLOBAL=-O{args.opt}", target]
+
+    # Drop objects compiled at another or an unknown level. Make does not see
+    # the change, and the precompiled header of the old level fails every compile.
+    level = obj / "opt_level.txt"
+    objects = [path for pattern in ("*.o", "*.gch", "*.a") for path in obj.glob(pattern)]
+    if objects and (not level.exists() or level.read_text() != args.opt):
+        log(f"{label}: removing {len(objects)} objects of another optimization level")
+        for path in objects:
+            path.unlink()
+    level.write_text(args.opt)
+
     start = time.time()
     log(f"{label}: compiling with -O{args.opt}")
     code = run_logged(command, obj / "make.log", label, timeout=args.timeout)
@@ -361,24 +406,113 @@ def smoke(args, netlist, cells, macros, used):
     return None
 
 
+def coin_smoke(args, netlist, cells, macros, used):
+    """Run the coin smoke case on the netlist in the coin testbench, return a reason or None."""
+    folder = args.build / "tests" / SMOKE
+    models, reason = verilator_cells(cells, used)
+    if reason:
+        return reason
+
+    # Generate the smoke case with the model
+    start = time.time()
+    log(f"smoke: generating {SMOKE} for build {args.params}")
+    command = [sys.executable, str(COIN_GENERATOR), SMOKE, "--build", args.params,
+               "--out", str(folder)]
+    if run_logged(command, args.build / "generate.log", "smoke: generate") != 0:
+        return f"test generation failed, see {args.build / 'generate.log'}"
+    log(f"smoke: generated in {elapsed(start)}")
+
+    # Build the partitions as libraries
+    start = time.time()
+    top, parts = split(args, netlist, cells, macros, name=COIN_NETLIST_MODULE)
+    sources = [COIN_SHELL, top]
+    for part in parts:
+        wrapper, library, reason = build_partition(args, part, models, macros)
+        if reason:
+            return reason
+        sources += [wrapper, library]
+    log(f"smoke: partitions took {elapsed(start)}")
+
+    # Build and run the coin testbench on the shell, checked by the model.
+    # The wiring between partitions reads as a loop to Verilator, as in the
+    # engine's testbench build, so it settles that by iteration.
+    start = time.time()
+    tb_root = args.build / "obj" / "tb"
+    runner_log = args.build / "run_tests.log"
+    log(f"smoke: building the testbench and running {folder} with seed {args.seed} "
+        f"({runner_log})")
+    command = [sys.executable, str(COIN_RUNNER), "--defs", args.params, "--build", str(tb_root),
+               "--seed", str(args.seed), "--timeout", str(args.timeout),
+               "--flags=-Wno-UNOPTFLAT", *[f"--dut={path}" for path in sources], str(folder)]
+    code = run_logged(command, runner_log, "smoke: run_tests", timeout=args.timeout)
+    log(f"smoke: testbench built and run in {elapsed(start)}, "
+        f"peak memory so far {peak_memory():.0f} MB")
+    for line in runner_log.read_text(errors="replace").splitlines():
+        if line.strip():
+            log(f"smoke:   {line.strip()}")
+    sim_log = folder / "sim.log"
+    check_log = folder / "check.log"
+    for path in (sim_log, check_log):
+        if path.is_file():
+            for line in path.read_text(errors="replace").splitlines():
+                if line.startswith(("thy_coin_tb:", "check ", "  ", "PASS", "FAIL")):
+                    log(f"smoke:   {line.rstrip()}")
+    if code is None:
+        return f"run_tests.py timed out after {args.timeout} s"
+    if code != 0:
+        return f"run_tests.py exit code {code}, see {runner_log}"
+
+    # Confirm that the testbench was built on the netlist, not the RTL
+    build_name = coin_runner.set_name(coin_runner.build_macros(args.params)) + "_dut"
+    if os.environ.get("THY_BUILD_TAG"):
+        build_name += f"_{os.environ['THY_BUILD_TAG']}"
+    build_log = tb_root / build_name / "build.log"
+    if not build_log.is_file():
+        return f"no {build_log}"
+    built = build_log.read_text(errors="replace").splitlines()[0].split()
+    if str(top) not in built or str(COIN_SHELL) not in built or str(COIN_RTL_TOP) in built:
+        return f"the testbench was not built on the netlist, see {build_log}"
+
+    # Confirm the build and that the run carried traffic
+    text = sim_log.read_text(errors="replace") if sim_log.is_file() else ""
+    sizes = " ".join(f"{name.removeprefix('THY_COIN_')} {value}" for name, value in
+                     coin_runner.build_macros(args.params).items())
+    if f"thy_coin_tb: {sizes}" not in text:
+        return f"the simulation did not run build {args.params}"
+    summary = re.search(r"^thy_coin_tb: \d+ cycles, (\d+) singles taken, (\d+) records", text,
+                        re.M)
+    if not summary or int(summary.group(1)) == 0 or int(summary.group(2)) == 0:
+        return "no single or no record in the run"
+    checked = check_log.read_text(errors="replace") if check_log.is_file() else ""
+    if not re.search(r"^PASS ", checked, re.M):
+        return f"the model check did not pass, see {check_log}"
+    return None
+
+
 def reset(args, netlist, cells, macros, used):
     """Run the reset harness from X in Icarus, return a reason or None."""
     work = args.build / "reset"
     work.mkdir(parents=True, exist_ok=True)
-    image = work / "thy_gls_reset.vvp"
+    coin = args.top == COIN_TOP
+    harness = COIN_HARNESS if coin else HARNESS
+    image = work / f"{harness.stem}.vvp"
 
     # Connect every port of the netlist
     ports = set(re.findall(r"[A-Za-z_]\w*", split_netlist.Netlist(netlist).header)) - {"module",
-                                                                                    "thy_top"}
-    connected = set(CONNECTION.findall(HARNESS.read_text()))
+                                                                                    args.top}
+    connected = set(CONNECTION.findall(harness.read_text()))
     if ports != connected:
         return f"the harness and the netlist ports differ: {' '.join(sorted(ports ^ connected))}"
 
     # Compile with the harness first, so the netlist takes its timescale
     start = time.time()
     log(f"reset: compiling the netlist in Icarus ({work / 'compile.log'})")
-    command = ["iverilog", "-g2012", "-s", "thy_gls_reset", "-o", str(image), str(HARNESS),
-               str(netlist), *[str(path) for path in cells + macros]]
+    defines = []
+    if coin:
+        streams = coin_runner.BUILDS[args.params][0]
+        defines = [f"-DTHY_COIN_N_STREAMS={streams}"]
+    command = ["iverilog", "-g2012", *defines, "-s", harness.stem, "-o", str(image),
+               str(harness), str(netlist), *[str(path) for path in cells + macros]]
     compile_log = work / "compile.log"
     code = run_logged(command, compile_log, "reset: iverilog", timeout=args.timeout)
     text = compile_log.read_text(errors="replace")
@@ -414,20 +548,39 @@ def reset(args, netlist, cells, macros, used):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", type=Path, default=DEFAULT_NETLIST,
-                        help="Yosys netlist of thy_top at the default build")
-    parser.add_argument("--build", type=Path, default=REPO / "build" / "gls", help="work folder")
+    parser.add_argument("--top", choices=(ENGINE_TOP, COIN_TOP), default=ENGINE_TOP,
+                        help="design the netlist holds")
+    parser.add_argument("--netlist", type=Path,
+                        help="Yosys netlist of the design (default: make synth or make "
+                             "synth-coin results under build/synth)")
+    parser.add_argument("--build", type=Path, help="work folder (default build/gls or "
+                                                   "build/gls_coin)")
     parser.add_argument("--flow-home", type=Path,
                         default=Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow")))
-    parser.add_argument("--params", default=DEFAULT_PARAMS,
-                        help="build the smoke case is generated for, as the netlist was")
+    parser.add_argument("--params",
+                        help="build the smoke case is generated for, as the netlist was: "
+                             f"{DEFAULT_PARAMS} for thy_top, a build name "
+                             f"({COIN_DEFAULT_BUILD} unless given) for thy_coin_top")
     parser.add_argument("--seed", type=int, default=1, help="random initial state seed")
-    parser.add_argument("--opt", default="1", help="C++ optimization level of the models")
+    parser.add_argument("--opt", help="C++ optimization level of the models (default 1, "
+                                       "0 for thy_coin_top)")
     parser.add_argument("--max-cells", type=int, default=100_000,
                         help="instances per partition of the netlist")
     parser.add_argument("--timeout", type=int, default=14400, help="seconds per step")
     parser.add_argument("--checks", default=",".join(CHECKS), help="checks to run, comma separated")
     args = parser.parse_args()
+    coin = args.top == COIN_TOP
+    if args.netlist is None:
+        args.netlist = COIN_DEFAULT_NETLIST if coin else DEFAULT_NETLIST
+    if args.build is None:
+        args.build = REPO / "build" / ("gls_coin" if coin else "gls")
+    if args.params is None:
+        args.params = COIN_DEFAULT_BUILD if coin else DEFAULT_PARAMS
+
+    # Compile the coin partitions without optimization, because GCC at -O1
+    # spends far longer on their largest functions than the short case saves
+    if args.opt is None:
+        args.opt = "0" if coin else "1"
     signal.signal(signal.SIGTERM, lambda number, frame: sys.exit(128 + number))
     args.build = args.build.resolve()
     args.netlist = args.netlist.resolve()
@@ -438,7 +591,8 @@ def main():
 
     # A missing input fails every check
     start = time.time()
-    cells, macros, used, problems = check_inputs(args.netlist, args.flow_home)
+    cells, macros, used, problems = check_inputs(args.netlist, args.flow_home, args.top,
+                                                 args.params)
     verdicts = {}
     if problems:
         for problem in problems:
@@ -448,18 +602,21 @@ def main():
         log(f"gls: inputs checked in {elapsed(start)}")
         for name in checks:
             start = time.time()
-            step = smoke if name == "smoke" else reset
+            step = reset
+            if name == "smoke":
+                step = coin_smoke if coin else smoke
             try:
                 verdicts[name] = step(args, args.netlist, cells, macros, used)
             except (OSError, ValueError) as error:
                 verdicts[name] = f"{type(error).__name__}: {error}"
             log(f"gls: {name} took {elapsed(start)}")
 
-    # One line per check
+    # One line per check, naming the block for the coincidence processor
     log("")
+    block = "coin " if coin else ""
     for name in checks:
         reason = verdicts[name]
-        log(f"gls: {name} {'PASS' if reason is None else 'FAIL, ' + reason}")
+        log(f"gls: {block}{name} {'PASS' if reason is None else 'FAIL, ' + reason}")
     return 0 if all(reason is None for reason in verdicts.values()) else 1
 
 

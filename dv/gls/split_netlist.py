@@ -176,7 +176,7 @@ def declare(net, port_width):
     return f"  wire {net} ;"
 
 
-def split(netlist, outputs, max_cells, out_dir, clock, probe=None):
+def split(netlist, outputs, max_cells, out_dir, clock, probe=None, top_name=None):
     labels, driver, readers, cell_outputs, cell_inputs = label_units(netlist, outputs)
     unit_part, parts = pack(labels, max_cells)
     part_of = [unit_part[label] for label in labels]
@@ -251,8 +251,10 @@ def split(netlist, outputs, max_cells, out_dir, clock, probe=None):
         path.write_text("\n".join(lines))
         files.append(path)
 
-    # Write the top with the original ports
-    lines = [f"// {netlist.name} rebuilt from its partitions", "", netlist.header]
+    # Write the top with the original ports, renamed when a shell takes its name
+    top_name = top_name or netlist.name
+    header = netlist.header.replace(netlist.name, top_name, 1)
+    lines = [f"// {netlist.name} rebuilt from its partitions", "", header]
     lines += [f"  {decl};" for decl in netlist.port_decls]
     for number in range(len(parts)):
         if part_in[number]:
@@ -281,7 +283,7 @@ def split(netlist, outputs, max_cells, out_dir, clock, probe=None):
             connections.append(f".part_out(part{number}_out)")
         lines.append(f"  {PART_PREFIX}{number} u_part{number} ({', '.join(connections)});")
     lines += ["endmodule", ""]
-    top = out_dir / f"{netlist.name}.v"
+    top = out_dir / f"{top_name}.v"
     top.write_text("\n".join(lines))
 
     check(netlist, part_of, driver, readers, part_in, in_index, out_index, inputs, clock)
