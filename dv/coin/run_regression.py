@@ -13,6 +13,7 @@ REPO = Path(__file__).resolve().parents[2]
 GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
 RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
 LIST = REPO / "dv" / "coin" / "regression.txt"
+KNOWN = REPO / "dv" / "coin" / "known_failures.txt"
 BUILDS = ("default", "small", "odd", "large")
 BUILD_ERROR = 3
 
@@ -32,6 +33,21 @@ def read_list(path):
             sys.exit(f"{path}:{number}: expected a case and one of the builds {', '.join(BUILDS)}")
         runs.append((words[0], words[1]))
     return runs
+
+
+def read_known(path):
+    """Return the reason of every listed failing run, keyed by (case, build)."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split(None, 2)
+        if not words:
+            continue
+        if len(words) != 3 or words[1] not in BUILDS:
+            sys.exit(f"{path}:{number}: expected a case, a build and the reason")
+        known[(words[0], words[1])] = words[2]
+    return known
 
 
 def generate(case, build, folder):
@@ -92,6 +108,7 @@ def main():
     if not args.list.exists():
         sys.exit(f"{args.list} does not exist")
     runs = read_list(args.list)
+    known = read_known(KNOWN)
     if args.only:
         runs = [(case, build) for case, build in runs
                 if any(text in case or text == build for text in args.only)]
@@ -149,9 +166,12 @@ def main():
     print("\nbuild    verilate  generate  simulate")
     for build, (built, generation, simulation) in totals.items():
         print(f"{build:<8} {built:6.0f} s {generation:7.1f} s {simulation:7.1f} s")
-    failed = [row for row in rows if row[4] != "PASS"]
-    print(f"\nregression: {len(rows) - len(failed)} of {len(rows)} runs passed "
-          f"in {time.time() - start:.0f} s", flush=True)
+    failed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) not in known]
+    listed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) in known]
+    print(f"\nregression: {len(rows) - len(failed) - len(listed)} of {len(rows)} runs passed, "
+          f"{len(listed)} known failures, in {time.time() - start:.0f} s", flush=True)
+    for build, case, _, _, verdict in listed:
+        print(f"  known {verdict} {case} {build}: {known[(case, build)]}")
     for build, case, _, _, verdict in failed:
         print(f"  {verdict} {case} {build}")
     if build_failed:

@@ -5,7 +5,7 @@ import thy_coin_model as model
 SEED = 32
 LAG = 260000
 ROUNDS = 4
-POLICY_HIGHEST = 2
+POLICY = 2
 
 
 def burst(test, first, last, streams):
@@ -35,7 +35,7 @@ def short_read(test, cycle):
 def build(test):
     n = test.build.n_streams
     streams = list(range(n)) if n <= 16 else list(range(0, n, 3))
-    cycle = test.start(POLICY=POLICY_HIGHEST)
+    cycle = test.start(POLICY=POLICY)
 
     # Snapshots while enabled, each in the middle of a burst
     for number in range(ROUNDS):
