@@ -14,7 +14,7 @@ GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
 RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
 LIST = REPO / "dv" / "coin" / "regression.txt"
 KNOWN = REPO / "dv" / "coin" / "known_failures.txt"
-BUILDS = ("default", "small", "odd", "large")
+BUILDS = ("default", "small", "odd", "large", "layout")
 BUILD_ERROR = 3
 
 RESULT = re.compile(r"^\[\d+/\d+\] (\S+): (PASS|FAIL)\b")

@@ -73,6 +73,7 @@ BUILDS = {
     "small": (2, 8, 4, 16),
     "odd": (13, 16, 5, 32),
     "large": (64, 64, 16, 64),
+    "layout": (4, 32, 4, 16),
 }
 TB_FILES = [
     "thy_coin_tb_pkg.sv",
