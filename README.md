@@ -60,9 +60,9 @@ through an AXI4 slave. The reference flow is ASAP7 at 384 MHz.
 
 This is release 1.0. Every feature of the requirements is built and runs in
 the top-level tests, and no test, gate-level run or layout has shown data
-corruption or a hang. The accuracy target is missed and two of the eight unit
-layouts (`thy_ingest` and `thy_ref`) do not pass. The known issues at the end
-list both.
+corruption or a hang. The accuracy target is missed and the layout of one of
+the eight units (`thy_ref`) does not pass. The known issues at the end list
+both.
 
 ### Builds
 
@@ -92,10 +92,10 @@ otherwise, by the make target named in the row.
 | Line and branch coverage of the RTL over the top-level tests | 90 % each | 100.00 % lines, 100.00 % branches, 47 of 47 cover points hit | `make coverage` |
 | Planted faults | 30, at most 2 waived | 23 caught by their drawn test, 2 by a catcher test, 4 proved equivalent with eqy, 1 waived | `make mutants` |
 | Formal proofs at the small build | | 5 properties hold, 4 unbounded and 1 bounded at depth 44 | `make formal` |
-| Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 6 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_norm`, `thy_time`). `thy_ingest` routes clean and misses BC hold by 7.4 ps, and `thy_ref` fails at clock-tree synthesis (see the layout table) | `make pnr` |
+| Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 7 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_ingest`, `thy_norm`, `thy_time`). `thy_ref` has no passing run (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | passes in 40 min 46 s, beside two layout runs: lint of both blocks at four builds each with the bound checkers and of the layout wrappers at two, elab of both blocks at four builds each, 66 of 66 engine regression runs with the two target jobs, 98 of 98 coincidence processor runs, engine coverage 100.00 % / 100.00 % with 47 of 47 cover points, 5 proofs, and 60 planted faults of both blocks judged (49 killed, 6 caught, 4 proved, 1 waived) | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | passes in 62 min 36 s, beside a layout run, a synthesis and a gate-level run: lint and elab of both blocks at four builds each with the bound checkers and of the layout wrappers, 66 of 66 engine regression runs with the two target jobs, 137 of 137 coincidence processor runs, coverage of both blocks at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points, 10 proofs with their twins, and 60 planted faults of both blocks judged (49 killed, 6 caught, 4 proved, 1 waived). Later commits added the layout build (lint, elab and two runs) and one listed known failure, which were run alone | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
@@ -137,8 +137,8 @@ and 30 % of the period), given against a virtual clock whose latency
 `syn/config.mk` sets per unit. It is 0 for every unit except `thy_ref`, where
 it is 650 ps, inside the clock insertion delay that unit's clock tree
 measured, because the neighbors that drive and read its ports sit on the same
-tree. `make pnr` fails today, because seven of its eight runs pass and the
-`thy_ref` run has no verdict yet (see the known issues). The figures below are worst slacks in picoseconds, with total
+tree. `make pnr` fails today, because seven of its eight unit runs pass and
+`thy_ref` has no passing run (see the known issues). The figures below are worst slacks in picoseconds, with total
 negative slack 0 in every run that passes.
 
 | Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
@@ -150,7 +150,7 @@ negative slack 0 in every run that passes.
 | `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | pass (fourth run, hold repair after global routing to 25 ps) |
 | `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | pass |
 | `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | pass |
-| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | no verdict: the fourth run passed clock-tree synthesis and global routing and was still in detailed routing |
+| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed: no run finished. The best, the fourth, passed clock-tree synthesis and reached WC setup +192 ps and BC hold -5.4 ps on 3 outputs after global routing |
 
 The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
 5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
@@ -183,14 +183,21 @@ core edge. The fourth places the 32 macros as an array of column pairs around
 pin channels (`syn/pnr/thy_ref_macros.tcl`) and clusters the macro clock
 sinks in pairs with a buffer every 80 um. Its hold repair after clock-tree
 synthesis closed at +5.0 ps with 9,922 buffers, and after global routing it
-showed setup +192 ps and hold -5.4 ps on 3 outputs, still under repair.
+showed setup +192 ps and hold -5.4 ps on 3 outputs, and it was stopped in
+detailed routing. The fifth added the 25 ps hold repair after global routing
+that passed `thy_ingest`. Against that margin several thousand macro
+write-data pins were short by up to 62 ps, and the repair fixed about one
+endpoint per step (the worst at -55.8 ps after 140 steps), so it was stopped
+as one that would not end in hours. The sixth repeated the fourth's settings
+and was stopped in global routing, because its detailed routing (about 12 GB)
+and the coincidence processor's (about 18 GB) could not share the machine.
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `thy_ref` layout has no verdict | The first two runs failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing). A third, on the default floorplan, stopped in detailed placement. The fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps, passed clock-tree synthesis and global routing (setup +192 ps, hold -5.4 ps on 3 outputs) and had not finished detailed routing when these figures were written. |
+| `thy_ref` layout does not pass | Six runs were made and none passed. The first two failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing), and a third, on the default floorplan, stopped in detailed placement. The best is the fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps: it passed clock-tree synthesis and reached setup +192 ps and hold -5.4 ps on 3 outputs after global routing, and it did not finish detailed routing. A hold repair to 25 ps after global routing did not converge, and the sixth run was stopped for memory (see the layout section). No further attempt is planned. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 168,566 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
 | Synthesis takes about 20 to 30 minutes | With `-noabc` the final mapping receives the raw gates of the whole block (26 minutes on a machine shared with two layouts). `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
@@ -250,6 +257,14 @@ decides a record or a counter, the interface document
 (`doc/coin_interface.rst`) the ports, registers and record layout, and
 `doc/coin_design.rst` the microarchitecture.
 
+### Release status
+
+Every feature of the specification is built and runs in the top-level tests
+at five builds. The block has been through coverage, formal proofs, planted
+faults, synthesis at the default build and a gate-level run, and none of them
+has shown data corruption or a hang. Its layout has no verdict yet (see the
+known issues), so release 1.0 is not declared.
+
 ### Builds
 
 | Build | N_STREAMS | STREAM_DEPTH | MAX_GROUP | OPENER_DEPTH |
@@ -258,30 +273,85 @@ decides a record or a counter, the interface document
 | small | 2 | 8 | 4 | 16 |
 | odd | 13 | 16 | 5 | 32 |
 | large | 64 | 64 | 16 | 64 |
+| layout | 4 | 32 | 4 | 16 |
+
+The layout build is the size at which `make pnr` lays the block out, with
+four streams for a two-level merge tree and 128 slots, so that the key and
+payload RAMs map to `fakeregfile_128x64` macros as at the default build, and
+the smallest `MAX_GROUP` and `OPENER_DEPTH` of the specification. It is
+linted and elaborated with the others, and the regression plays its `smoke`
+and `random_mix` cases at it.
 
 ### Measured results
 
-Every figure below was measured at the default build, by the make target
-named in the row.
+Every figure below was measured at the default build unless the row says
+otherwise, by the make target named in the row.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Merge rate with every stream holding singles | at least 0.95 singles per cycle over 10,000 singles | 1.0000 singles per cycle over 10,400 singles | `make test` (`target_merge_rate`) |
 | 48 streams of 1.2 million Poisson singles per second, delivered 0.5 to 5 us after their time | no single late or lost, every record and counter equal to the model | 20,924 singles, none late or lost, 8,205 records (5,005 prompt, 3,200 delayed) and every counter equal to the model | `make test` (`target_poisson`) |
 | Record latency bound (`C0 + LAT_FIXED + S + 2*Q + O`, `LAT_FIXED` = 132 cycles) | every record with the sink ready | all 8,205 records of the Poisson run within it, worst margin 17 cycles, and the bound checker quiet on every group of the regression | `make test` (`target_poisson`) |
-| Regression | every run passes | 98 of 98 runs over the four builds | `make test` (`test-coin-top`) |
+| Regression | every run passes | 143 runs over the five builds: 142 pass and 1 is a listed known failure (see the known issues) | `make test` (`test-coin-top`) |
 | Merge tree unit testbench | passes | passes at 2, 3, 5, 13, 33, 48 and 64 streams, 1.000 keys per cycle | `make test` (`test-coin-unit`) |
-| Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all four builds | `make lint`, `make elab` |
-| Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test | `make mutants` |
+| Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all five builds | `make lint`, `make elab` |
+| Line and branch coverage of the RTL over the top-level tests | 90 % each, every cover point hit | 100.00 % lines (786 of 786), 100.00 % branches (505 of 505), 64 of 64 cover points hit, 3 exclusions | `make coverage` |
+| Formal proofs at small sizes | every proof decided | 5 proofs, every one unbounded, and their assertions quiet in Verilator over 200,000 random cycles | `make formal` |
+| Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test, none waived | `make mutants` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +16.6 ps, on the APB read from `paddr` to `prdata`. The worst register-to-register path has +411.0 ps, and the fast corner +532.4 ps | `make synth` (`synth-coin`) |
+| Cells after synthesis, report total | | 323,258 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
+| Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | no verdict yet. 67,465 cells after synthesis and 74,524 after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +18.9 / hold +59.7 ps and BC setup +496.6 / hold +5.1 ps. Detailed routing needs about 18 GB and was stopped at 60 % of its first pass when the machine ran short of memory | `make pnr` (`pnr-coin_layout`) |
+| Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the committed RTL: 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in 15 min to build and run | `make gls` (`gls-coin`) |
+| Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the 51 (48 `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr`) known at every clock edge, edges 1 to 8 in reset and 9 to 24 after it, on the same netlist | `make gls` (`gls-coin`) |
+
+The coverage run plays 25 cases at the default build and the same 25 at the
+small build, whose regions are small enough to stay in flops, and leaves out
+the two target cases. Its three exclusions, each with its reason, are in
+`dv/coverage/coin_exclusions.txt`: a function that runs only at elaboration,
+and the saturation arm of the 32-bit group size in the prompt and delayed
+units, which needs 2**32 - 1 members in one group. The cover points in
+`dv/coverage/thy_coin_cov_points.sv` include every policy on prompt and
+delayed groups, every discard reason, every group size up to overflow, drops
+for each cause, groups closed by the bound and by a single, equal times across
+streams, both edges of the delayed window, every joint-rule refusal, syncs
+taken and ignored, a drain with a stalled sink and the meeting cases of the
+interface document.
+
+The proofs run with 4 streams, `STREAM_DEPTH` 8 and `MAX_GROUP` 4, and every
+one is unbounded:
+
+| Proof | Property | Engine and time |
+|---|---|---|
+| `thy_coin_merge_node` | output in time then input order, no key lost or duplicated, a head that may leave pops within 3 cycles while the output stalls at most 2 cycles in a row | PDR, 29 s |
+| `thy_coin_merge` | the root of the four-stream tree pops keys in time then stream order, and every key entered leaves exactly once | k-induction, 6 s |
+| `thy_coin_delay` | the opener FIFO never fills with `OPENER_DEPTH` 6 for `(WINDOW, DELAY)` of (0, 4), (1, 8) and (3, 16) | k-induction, 88 s |
+| `thy_coin_delay_opener8` | the same with `OPENER_DEPTH` 8 for (0, 6) and (1, 12) | k-induction, 139 s |
+| `thy_coin_store` | in one region no slot is read before it is written and none is overwritten before it leaves | k-induction, 3 s |
+
+Each proof constrains its inputs as its `.sby` file states (times are small
+signed values widened to 40 bits, each side's keys rise and its bound stays at
+or below its later keys, openers are more than `WINDOW` apart). Each property
+is also a concurrent assertion in `formal/thy_coin_prop_tb.sv`, which
+Verilator runs for 200,000 cycles of random stimulus.
+
+`make synth-coin` gives 323,258 cells, 48,647 of them flip-flops, and 24
+`fakeregfile_128x64` macros. The port unit and the store are the largest
+parts, at an estimated 66,000 and 55,000 cells. The worst path at the slow
+corner is the APB read from `paddr` to `prdata` (+16.6 ps), and the worst
+register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
-| Not yet signed off: coverage, formal proofs, synthesis, layout and the gate-level run | The block's RTL, tests and planted faults are complete. `make coverage`, `make formal`, `make synth`, `make pnr` and `make gls` do not cover it yet, so its coverage, its proofs, its timing at 384 MHz and its cell count are not measured. |
-| The port and store units may be larger than needed | They keep one 40-bit comparator per stream to raise the last accepted times, and full 40-bit times in the port buffers. A trial synthesis outside the make targets showed them to be large, and `make synth` does not measure them yet. One comparator that raises the times stream by stream, and a narrower stamp in the port buffers, would keep every verdict. Neither change is made yet. |
-| The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. |
-| The port form of the latency bound is checked on records with the sink ready from `C0` on | The specification states that form for runs whose sink has been ready since reset. The model checks it on more records than that, which is stricter, and every run passes. |
+| The layout has no verdict | No legal build with four streams comes under 40,000 cells, because about 10,000 flip-flops (counters, group buffers, port buffers, the output FIFO and the opener FIFO) do not shrink with the stream count, so the block was laid out whole at the layout build (67,465 cells). That run, on the RTL before the port buffers were narrowed, reached detailed routing with no violation after global routing and was stopped there, because detailed routing needs about 18 GB and the machine ran short of memory beside another layout. It is one attempt. The clock reaches the registers 380 to 430 ps after the edge while the ports are referenced to 0 ps, so clock-tree synthesis added 6,764 hold buffers on the input paths, and the BC hold slack after global routing is only +5.1 ps. A port latency as for `thy_ref` and the hold repair after global routing that `thy_ingest` uses are the next steps. |
+| The APB read path has a thin margin after synthesis | The read from `paddr` to `prdata` is combinational, because APB reads complete without wait states, and has +16.6 ps at the slow corner. Most of its delay is a chain of buffers on `paddr[2]`, which layout would normally replace by a tree, but the default build has not been laid out. Selecting the snapshot and table words in the APB setup phase would shorten it. |
+| One regression run is a listed known failure | `meet_snapshot_all_pairs` at the large build fails its counter reads, because the model predicts the merged and held counts at a snapshot from group deadlines that assume the merge keeps pace with the ports. Under `ALL_PAIRS` bursts on 64 streams the merge stalls one cycle per pair, and the counts read lie below the predicted ranges. Its records match. The run is in `dv/coin/known_failures.txt`, so the regression reports it without failing. |
+| The proofs cover small sizes and chosen configurations | The opener FIFO proofs use `OPENER_DEPTH` 6 and 8, below the specification's range of 16 to 64 (the proof at 16 gave no result in 400 s), and five `(WINDOW, DELAY)` pairs, each the largest `DELAY` the rules accept for its `WINDOW`. Times are small values widened to 40 bits, so times `2**39` apart are not covered. Reloads, odd stream counts and trees past four streams are not proved. The proofs also rely on helper invariants that they assert. |
+| The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. For the same reason no case fills every region at once with the sink stalled (`regions_full` fills all but one). |
+| The latency bound is checked in two forms | The port form, with the counts read from the ports near the group, is checked on every record whose sink was ready from `C0` on, which is stricter than the specification states. A record that misses it after a stall or a burst of multiples passes only if it meets the bound with every single and record still draining after `C0` counted. That second check is looser, and such records are left out of the worst margin. |
+| A forgotten last accepted time is not seen after a drain | A write of `LEAD` or `TICK` forgets every last accepted time, but a drained block holds none that a later single could fail against, so no test shows the forget. |
+| The gate-level smoke test runs without the bound checkers | The checkers bind to RTL signals that the netlist does not keep. |
 | Two checker binds reach into unit internals | The flow and latency checkers read the store's write pointer, the delayed unit's close count and the pair units' busy flags, which no interface carries, so renaming those signals breaks the binds. |
 
 ## Repository
@@ -299,8 +369,11 @@ named in the row.
 | `dv/tests/cases/` | test cases with fixed seeds, the coincidence processor's in `dv/tests/cases/coin/` |
 | `dv/macros/` | simulation models of the ASAP7 memory macros, shared by both testbenches |
 | `dv/mutants/` | planted-fault table and its scripts |
-| `dv/gls/` | gate-level smoke test and reset check of the synthesized netlist |
-| `syn/` | OpenROAD flow configuration, SDC and the elaboration check |
+| `dv/coverage/` | coverage runner, cover points and exclusions of both blocks |
+| `dv/gls/` | gate-level smoke test and reset check of both blocks' synthesized netlists |
+| `formal/` | SymbiYosys proofs of both blocks and their Verilator twins |
+| `lint/` | Verilator lint waivers, each with its reason |
+| `syn/` | OpenROAD flow configuration, SDC, timing and report scripts, and the elaboration check |
 
 ## Running
 
@@ -319,13 +392,15 @@ norm has the least time between events, and two long soak cases that mix
 every kind of traffic, error, reload and reset), and the two target jobs
 (accuracy and drop rate). `make test-coin` runs the coincidence processor's
 alone: its model self-checks, its register header check, the merge tree unit
-testbench and its regression over four builds, which includes its two target
+testbench and its regression over five builds, which includes its two target
 cases. `make lint` runs Verilator `-Wall` and slang on every shipped build of
 both blocks with their bound checkers, and on the layout wrappers of
 `syn/pnr/` at the default and small builds, and `make elab` elaborates every
 build of both blocks in Yosys and checks for latches, combinational loops and
 undriven or multiply driven nets. `make coverage`, `make formal` and
 `make mutants` measure line and branch coverage, run the SymbiYosys proofs
-and play the planted faults. CI runs `bash .ci/run`, which calls all six.
-`make synth`, `make pnr` and `make gls` run outside CI, and `make gls` needs
-the netlist that `make synth` writes.
+and play the planted faults, each for both blocks. CI runs `bash .ci/run`,
+which calls all six. `make synth`, `make pnr` and `make gls` run outside CI
+and cover both blocks (`synth-engine` and `synth-coin`, `gls-engine` and
+`gls-coin`, and `pnr-coin_layout` beside the engine's unit runs), and
+`make gls` needs the netlists that `make synth` writes.
