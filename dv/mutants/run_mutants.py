@@ -136,8 +136,10 @@ def run_one(row, number, out_root, catchers, proofs):
     finally:
         if work.is_dir():
             for entry in work.iterdir():
-                if entry.name != "log.txt":
-                    shutil.rmtree(entry, ignore_errors=True) if entry.is_dir() else entry.unlink()
+                if entry.is_dir():
+                    shutil.rmtree(entry, ignore_errors=True)
+                elif entry.name != "log.txt":
+                    entry.unlink()
 
 
 def judge_one(row, number, out_root, catchers, proofs):
