@@ -3,6 +3,7 @@
 
 import argparse
 import hashlib
+import importlib.util
 import os
 import re
 import shutil
@@ -18,7 +19,7 @@ RUNNER = REPO / "dv" / "tb" / "run_tests.py"
 GENERATOR = REPO / "dv" / "model" / "gen_tests.py"
 COVER_FILE = HERE / "thy_cov_points.sv"
 COIN_RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
-COIN_GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
+COIN_REGRESSION = REPO / "dv" / "coin" / "run_regression.py"
 COIN_COVER_FILE = HERE / "thy_coin_cov_points.sv"
 DEFAULT_BUILD = Path("/work/build/coverage")
 THRESHOLD = 90.0
@@ -39,6 +40,12 @@ COIN_CASES = [
     "snapshots", "stall_wrap", "sync_jump", "window_edges", "wraps", "early_wrap",
     "cover_group_sizes",
 ]
+
+
+# Generate coincidence processor folders exactly as its regression does
+coin_spec = importlib.util.spec_from_file_location("coin_regression", COIN_REGRESSION)
+coin_regression = importlib.util.module_from_spec(coin_spec)
+coin_spec.loader.exec_module(coin_regression)
 
 
 def log(text=""):
@@ -77,11 +84,11 @@ def rtl_sources(folder):
     return measured, interfaces
 
 
-def verilator_flags():
+def verilator_flags(cover_file=COVER_FILE, macro="THY_COV_DIGEST"):
     # The runner hashes only its own sources, so the digest of the cover
     # file goes on the command line to force a rebuild when it changes.
-    digest = hashlib.sha256(COVER_FILE.read_bytes()).hexdigest()[:16]
-    return f"--coverage-line --coverage-user -DTHY_COV_DIGEST={digest} {COVER_FILE}"
+    digest = hashlib.sha256(cover_file.read_bytes()).hexdigest()[:16]
+    return f"--coverage-line --coverage-user -D{macro}={digest} {cover_file}"
 
 
 def generate_tests(build):
@@ -334,39 +341,6 @@ def format_table(rows):
     return out
 
 
-def cover_points(merged, per_test):
-    """Return (label, count, tests that hit it) for every cover point of the cover file."""
-    found = {}
-    for point in read_points(merged):
-        if point.get("page", "").startswith("v_user/") and Path(point["f"]).name == COVER_FILE.name:
-            found[point["o"]] = [int(point["l"]), point["count"], []]
-    for name, points in per_test.items():
-        for point in points:
-            label = point.get("o")
-            if point.get("page", "").startswith("v_user/") and label in found and point["count"]:
-                found[label][2].append(name)
-    return sorted(((label, count, tests, line) for label, (line, count, tests) in found.items()),
-                  key=lambda item: item[3])
-
-
-def coin_flags():
-    digest = hashlib.sha256(COIN_COVER_FILE.read_bytes()).hexdigest()[:16]
-    return f"--coverage-line --coverage-user -DTHY_COIN_COV_DIGEST={digest} {COIN_COVER_FILE}"
-
-
-def generate_one(case, build_name, folder):
-    """Write one coincidence processor test folder, return (case, done, seconds)."""
-    start = time.time()
-    command = [sys.executable, str(COIN_GENERATOR), case, "--build", build_name, "--out",
-               str(folder)]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            errors="replace")
-    folder.parent.mkdir(parents=True, exist_ok=True)
-    (folder.parent / f"{case}.gen.log").write_text(result.stdout)
-    done = result.returncode == 0 and (folder / "test.cfg").exists()
-    return case, done, time.time() - start
-
-
 def run_coin(build, jobs):
     """Generate and run the coincidence processor cases, return (failed names, data files)."""
     tests = build / "tests"
@@ -374,7 +348,7 @@ def run_coin(build, jobs):
         shutil.rmtree(tests)
     log(f"coin: {len(COIN_CASES) * len(COIN_BUILDS)} runs over {len(COIN_BUILDS)} builds, "
         f"build in {build / 'obj'}")
-    flags = coin_flags()
+    flags = verilator_flags(COIN_COVER_FILE, "THY_COIN_COV_DIGEST")
     failed = []
     files = []
     for build_name in COIN_BUILDS:
@@ -382,10 +356,10 @@ def run_coin(build, jobs):
         folder = tests / build_name
         done = []
         with ThreadPoolExecutor(max_workers=jobs) as pool:
-            futures = [pool.submit(generate_one, case, build_name, folder / case)
-                       for case in COIN_CASES]
-            for future in futures:
-                case, ok, seconds = future.result()
+            futures = {case: pool.submit(coin_regression.generate, case, build_name, folder / case)
+                       for case in COIN_CASES}
+            for case, future in futures.items():
+                ok, seconds = future.result()
                 verdict = "done" if ok else f"FAILED, see {folder / (case + '.gen.log')}"
                 log(f"generate {build_name}/{case}: {verdict} ({seconds:.1f} s)")
                 if ok:
@@ -426,10 +400,10 @@ def run_coin(build, jobs):
     return failed, files
 
 
-def coin_cover_points(merged, per_test):
-    """Return (label, count, tests that hit it, order) for every point of the coin cover file."""
+def cover_points(merged, per_test, cover_file=COVER_FILE):
+    """Return (label, count, tests that hit it, order) for every point of a cover file."""
     def label(point):
-        if Path(point.get("f", "")).name != COIN_COVER_FILE.name:
+        if Path(point.get("f", "")).name != cover_file.name:
             return None
         if point.get("page", "").startswith("v_user/"):
             return point["o"]
@@ -590,7 +564,7 @@ def coin(args, build, folder):
     # Report the cover points and the cases that hit them
     per_test = {f"{path.parent.parent.name}/{path.parent.name}": read_points(path)
                 for path in files}
-    points = coin_cover_points(merged, per_test)
+    points = cover_points(merged, per_test, COIN_COVER_FILE)
     if not points:
         log(f"data: no cover points of {COIN_COVER_FILE.name} in {merged}")
         sys.exit(DATA_ERROR)
