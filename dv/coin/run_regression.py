@@ -168,8 +168,10 @@ def main():
         print(f"{build:<8} {built:6.0f} s {generation:7.1f} s {simulation:7.1f} s")
     failed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) not in known]
     listed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) in known]
-    print(f"\nregression: {len(rows) - len(failed) - len(listed)} of {len(rows)} runs passed, "
-          f"{len(listed)} known failures, in {time.time() - start:.0f} s", flush=True)
+    print(f"\ncoin-regression: took {time.time() - start:.0f} s, {len(listed)} of the failed runs listed "
+          f"as known failures")
+    print(f"coin-regression: {len(rows) - len(failed) - len(listed)} passed, "
+          f"{len(failed) + len(listed)} failed", flush=True)
     for build, case, _, _, verdict in listed:
         print(f"  known {verdict} {case} {build}: {known[(case, build)]}")
     for build, case, _, _, verdict in failed:

@@ -19,6 +19,7 @@ import light
 import readout
 
 failures = []
+passes = []
 
 
 def check(name, condition, detail=""):
@@ -26,6 +27,8 @@ def check(name, condition, detail=""):
     print(f"  {status} {name} {detail}", flush=True)
     if not condition:
         failures.append(name)
+    else:
+        passes.append(name)
 
 
 def section(title):
@@ -345,10 +348,10 @@ def main():
     test_knn(params, module, lib, rng)
     test_sweep(rng)
     print(f"total {time.perf_counter() - overall:.1f} s", flush=True)
+    print(f"light-model: {len(passes)} passed, {len(failures)} failed", flush=True)
     if failures:
-        print(f"FAILED: {', '.join(failures)}")
+        print(f"light-model: FAIL {', '.join(failures)}")
         return 1
-    print("PASSED")
     return 0
 
 

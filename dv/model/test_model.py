@@ -23,6 +23,7 @@ import thy_model as model
 from thy_model import Command
 
 failures = []
+passes = []
 
 
 def check(name, condition, detail=""):
@@ -30,6 +31,8 @@ def check(name, condition, detail=""):
     print(f"  {status} {name} {detail}", flush=True)
     if not condition:
         failures.append(name)
+    else:
+        passes.append(name)
 
 
 def section(title):
@@ -568,10 +571,10 @@ def main():
     test_cycles(cache)
     test_burst_end(cache)
     print(f"total {time.perf_counter() - begin:.1f} s")
+    print(f"model: {len(passes)} passed, {len(failures)} failed", flush=True)
     if failures:
-        print(f"FAILED: {', '.join(failures)}")
+        print(f"model: FAIL {', '.join(failures)}")
         sys.exit(1)
-    print("PASSED")
 
 
 if __name__ == "__main__":

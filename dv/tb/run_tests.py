@@ -263,7 +263,7 @@ def main():
             print(f"[{done}/{len(tests)}] {test.name}: {verdict} ({seconds:.1f} s)", flush=True)
 
     failed = [t for t, p, _ in results if not p]
-    print(f"\n{len(results) - len(failed)} of {len(results)} tests passed")
+    print(f"\ntests: {len(results) - len(failed)} passed, {len(failed)} failed", flush=True)
     for test in failed:
         print(f"  FAIL {test}")
     if build_failed:

@@ -126,8 +126,8 @@ def main():
     for params, (built, generation, simulation) in totals.items():
         print(f"{params:<12} {built:4.0f} s {generation:7.1f} s {simulation:7.1f} s")
     failed = [row for row in rows if row[4] != "PASS"]
-    print(f"\nregression: {len(rows) - len(failed)} of {len(rows)} runs passed "
-          f"in {time.time() - start:.0f} s")
+    print(f"\nregression: took {time.time() - start:.0f} s")
+    print(f"regression: {len(rows) - len(failed)} passed, {len(failed)} failed", flush=True)
     for params, case, _, _, verdict in failed:
         print(f"  {verdict} {case} {params}")
     if build_failed:

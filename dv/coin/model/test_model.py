@@ -26,6 +26,7 @@ from thy_coin_model import NEVER, PKG, REG, Build
 REPO = os.path.normpath(os.path.join(HERE, "..", "..", ".."))
 SCRATCH = os.path.join(REPO, "build", "coin_model", "self_test")
 failures = []
+passes = []
 
 
 def check(name, condition, detail=""):
@@ -33,6 +34,8 @@ def check(name, condition, detail=""):
     print(f"  {status} {name} {detail}", flush=True)
     if not condition:
         failures.append(name)
+    else:
+        passes.append(name)
 
 
 def section(title):
@@ -592,11 +595,11 @@ def main():
     test_region()
     test_source()
     test_loopback()
-    print(f"{len(failures)} failures in {time.perf_counter() - start:.1f} s", flush=True)
+    print(f"coin-model: took {time.perf_counter() - start:.1f} s")
+    print(f"coin-model: {len(passes)} passed, {len(failures)} failed", flush=True)
     if failures:
-        print("FAIL " + ", ".join(failures))
+        print("coin-model: FAIL " + ", ".join(failures))
         sys.exit(1)
-    print("PASS")
 
 
 if __name__ == "__main__":

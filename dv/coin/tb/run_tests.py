@@ -455,7 +455,7 @@ def main():
             break
 
     failed = [test for test, passed in results if not passed]
-    print(f"\n{len(results) - len(failed)} of {len(results)} tests passed", flush=True)
+    print(f"\ntests: {len(results) - len(failed)} passed, {len(failed)} failed", flush=True)
     for test in failed:
         print(f"  FAIL {test}", flush=True)
     if build_failed:

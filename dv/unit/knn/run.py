@@ -137,7 +137,7 @@ def main():
 
     # Summary
     failed = [f"{name}/{case}" for name, case, passed in outcome if not passed]
-    print(f"run: {len(outcome) - len(failed)} of {len(outcome)} passed", flush=True)
+    print(f"knn-unit: {len(outcome) - len(failed)} passed, {len(failed)} failed", flush=True)
     if failed:
         print(f"run: FAIL {' '.join(failed)}", flush=True)
         # A build failure is told apart, because a mutant that does not build is no kill

@@ -132,7 +132,7 @@ if [ "$total" -eq 0 ]; then
   echo "run: FAIL, no build selected"
   exit 1
 fi
-echo "run: $passed of $total passed"
+echo "coin-unit: $passed passed, ${#failed[@]} failed"
 if [ ${#failed[@]} -gt 0 ]; then
   echo "run: FAIL ${failed[*]}"
   [ "$build_failed" -eq 1 ] && exit 3
