@@ -92,9 +92,10 @@ bound register holds the earlier side. A position with one child gets a node
 with that child on both inputs. The output stage pops the root when its
 registers show room, reads the payload and passes the key through a payload
 stage into a three-entry output buffer. ``merged.bound`` registers the time of
-the oldest key popped and not yet taken, else the root bound. Measured, a key
-takes ``TREE_DEPTH + 2`` cycles from its leaf to ``merged.valid``, a leaf bound
-``TREE_DEPTH + 1`` to ``merged.bound``, and the root gives 1.000 keys a cycle.
+the oldest key popped and not yet taken, else the time of the root's head, or
+the root bound when the root is empty. Measured, a key takes ``TREE_DEPTH + 2``
+cycles from its leaf to ``merged.valid``, a leaf bound ``TREE_DEPTH + 1`` to
+``merged.bound``, and the root gives 1.000 keys a cycle.
 
 Prompt, delay and pairs
 -----------------------
@@ -163,8 +164,9 @@ behind ``thy_coin_ram_1r1w``. It keeps an array of up to 4,096 bits in flops
 and builds a larger one from ASAP7 ``fakeregfile_128x64`` tiles (128 x 64
 bits), ``ceil(WIDTH/64)`` across and ``ceil(DEPTH/128)`` down, and a registered
 row select. A read takes one cycle either way. Everything else is flops, the
-largest arrays being the port buffers (96 x 83 bits), the node FIFOs (96 x
-51), the opener queue (60 x 104) and the acceptance table (48 x 48).
+largest arrays being the port buffers (96 x 83 bits), the opener queue (60 x
+104), the per-stream counters with their snapshot copies (192 x 32), the node
+FIFOs (96 x 51) and the acceptance table (48 x 48).
 
 ============== =============== ==================== =======
 RAM            Size (default)  Tiles                Owner
@@ -201,10 +203,11 @@ The worst WC path is the APB read from ``paddr`` to ``prdata``. It is
 combinational because ``pready`` is high in every access phase, so it has only
 the 40 % of the period that the port delays leave. Before placement the
 fan-out of ``paddr[2]`` into the read decoders is a chain of twelve buffers
-(about 700 ps), which layout replaces with a buffer tree. The worst register
-path runs from the key fetch arbiter of the store through the key RAM read
-address. Hold slack at BC is negative before clock-tree synthesis (down to
--21.6 ps) and is repaired in layout.
+(about 700 ps), which layout would replace with a buffer tree. The worst
+register path runs from the key fetch arbiter of the store through the key RAM
+read address. Hold slack at BC is negative before clock-tree synthesis (down to
+-21.6 ps) and is left to the hold repair of layout. Note that the default build
+has not been laid out.
 
 Reset and reload
 ----------------

@@ -54,13 +54,13 @@ from another flop takes the new value in the same cycle. The model in
 `thy_gls_cells.v` keeps the library's function with a nonblocking update. The
 script fails if the netlist uses another sequential cell.
 
-Verilator cannot build the 236,000 instances of the netlist as one model in
-reasonable time or memory. Its inlining time grows as the square of the
-instance count, and one model of the whole netlist passed 4 GB after 20
-minutes of Verilation. `split_netlist.py` therefore
-repackages the netlist into partitions of at most 100,000 instances, grouped by
-the unit that each instance's named nets belong to, and writes a `thy_top` with
-the original ports that connects them. No cell or connection changes, and the
+Verilator cannot build a whole netlist as one model in reasonable time or
+memory. Its inlining time grows as the square of the instance count, and one
+model of an earlier 236,000-instance engine netlist passed 4 GB after 20
+minutes of Verilation. `split_netlist.py` therefore repackages the netlist
+into partitions of at most 100,000 instances, grouped by the unit that each
+instance's named nets belong to, and writes a `thy_top` with the original ports
+that connects them. No cell or connection changes, and the
 script traces every pin read back to its driver before it writes the files.
 Each partition is verilated on its own as a library (`--lib-create`), and the
 testbench links the libraries. A second run reuses the libraries and the
@@ -129,14 +129,16 @@ The whole run took 18 minutes.
 
 ## Options
 
-`run_gls.py` takes these options. `make gls-engine` passes `--netlist` and
-`--build`, and `make gls-coin` also passes `--top` and `--params`.
+`run_gls.py` takes these options. `make gls-engine` passes `--netlist`,
+`--flow-home` and `--build`, and `make gls-coin` also passes `--top` and
+`--params`.
 
 | Option | Default | Meaning |
 |---|---|---|
 | `--top` | `thy_top` | design the netlist holds, `thy_top` or `thy_coin_top` |
 | `--netlist` | `build/synth/results/asap7/TOP/base/1_2_yosys.v` | netlist to check |
 | `--build` | `build/gls`, or `build/gls_coin` for `thy_coin_top` | work folder |
+| `--flow-home` | `$FLOW_HOME`, else `/opt/orfs/flow` | OpenROAD flow folder that holds the ASAP7 cell models |
 | `--checks` | `smoke,reset` | checks to run |
 | `--params` | `8,32,7,4`, or `default` for `thy_coin_top` | build the smoke case is generated for, which must be the netlist's, a build name for `thy_coin_top` |
 | `--seed` | 1 | random initial state of the smoke test |
