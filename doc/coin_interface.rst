@@ -240,8 +240,9 @@ Sync in the cycle of a ``LATE_LIMIT``,          both act, and the last accepted
 Ignored sync in the cycle of a write that       ``SYNC_IGNORED`` stays set
 clears ``SYNC_IGNORED``
 Configuration write while draining              refused with ``pslverr``
-Configuration write in the cycle after a write  accepted if ``IDLE`` is 1 in
-that clears ``ENABLE``                          that cycle, refused otherwise
+Configuration write in the next access after a  accepted if ``IDLE`` is 1 in
+write that clears ``ENABLE``                    its access cycle, refused
+                                                otherwise
 Snapshot in a cycle with counter events         the snapshot holds the counts
                                                 at the start of the cycle
 Prompt and delayed records ready in the same    the order between the two kinds

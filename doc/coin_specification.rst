@@ -265,7 +265,7 @@ sets ``ENABLE`` while it is 0, so that the registers can be written in any
 order. Every failing rule sets its ``STATUS`` bit:
 
 ================== ==========================================================
-Bit                Rule that failed
+Bit                Rule that must hold
 ================== ==========================================================
 ``REFUSED_DELAY``  ``DELAY > WINDOW``
 ``REFUSED_OPENER`` ``DELAY + WINDOW + 1 <= (OPENER_DEPTH - 1)*(WINDOW + 1)``
