@@ -313,6 +313,8 @@ class Test:
             else:
                 lines.append(f"{c.cycle} P {c.addr:03x} {c.mask:08x} {c.value:08x} {c.limit}")
         put("apb.txt", lines)
+        for name, extra in getattr(self, "extra_files", {}).items():
+            put(name, extra)
 
 
 def load_case(name):

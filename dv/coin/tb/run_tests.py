@@ -84,7 +84,8 @@ TB_FILES = [
     "thy_coin_tb_protocol.sv",
     "thy_coin_tb.sv",
 ]
-STIMULUS = ("test.cfg", "reset.txt", "streams.txt", "sink.txt", "sync.txt", "apb.txt")
+STIMULUS = ("test.cfg", "reset.txt", "streams.txt", "sink.txt", "sync.txt", "apb.txt",
+            "apb_drive.txt")
 SIMULATION_MARKS = ("thy_coin_tb:", "FAIL", "protocol:", "%Error", "%Fatal", "%Warning")
 BUILD_ERROR = 3
 

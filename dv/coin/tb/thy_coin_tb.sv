@@ -170,6 +170,12 @@ module thy_coin_tb;
 
     $display("thy_coin_tb: %0d cycles, %0d singles taken, %0d records, %0d APB accesses", last + 1,
              u_monitor.takes, u_monitor.records, u_monitor.accesses);
+    if (u_apb.options != 0)
+      $display(
+          "thy_coin_tb: %0d APB access cycles without pready, %0d accesses restarted by reset",
+          u_apb.waits,
+          u_apb.restarts
+      );
     if (fd == 0) $display("thy_coin_tb: cannot write %s/mon_end.txt", test_dir);
     if (reason == "" && fd != 0) begin
       $display("PASS %s", test_name);
@@ -385,6 +391,7 @@ module thy_coin_tb;
     if (error == "") error = u_source.load({test_dir, "/streams.txt"});
     if (error == "") error = u_sink.load({test_dir, "/sink.txt"});
     if (error == "") error = u_apb.load({test_dir, "/apb.txt"});
+    if (error == "") error = u_apb.load_options({test_dir, "/apb_drive.txt"});
     if (error != "") begin
       $display("thy_coin_tb: %s", error);
       conclude(0, error);
@@ -393,6 +400,11 @@ module thy_coin_tb;
              last_cycle + 1, watchdog);
     $display("thy_coin_tb: %0d singles, %0d APB accesses, %0d resets, %0d syncs", u_source.loaded,
              u_apb.accesses.size(), reset_end.num(), sync_edges.num());
+    if (u_apb.options != 0)
+      $display(
+          "thy_coin_tb: %0d APB accesses with pprot and reset mode from apb_drive.txt",
+          u_apb.options
+      );
 
     // Drive edge 0, the others follow each edge
     drive_control(0);

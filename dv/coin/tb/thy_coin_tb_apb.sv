@@ -24,6 +24,12 @@ module thy_coin_tb_apb
     ACCESS_POLL
   } access_kind_e;
 
+  typedef enum {
+    RESET_RESTART,
+    RESET_EARLY,
+    RESET_HOLD
+  } reset_mode_e;
+
   typedef struct {
     longint                start;
     access_kind_e          kind;
@@ -33,6 +39,8 @@ module thy_coin_tb_apb
     logic [31:0]           mask;
     logic [31:0]           value;
     longint                limit;
+    logic [2:0]            prot;
+    reset_mode_e           mode;
     string                 where;
   } access_t;
 
@@ -47,6 +55,9 @@ module thy_coin_tb_apb
   longint next_start;
   longint poll_start;
   string error;
+  longint options;
+  longint restarts;
+  longint waits;
 
   // Read apb.txt
   function automatic string load(input string path);
@@ -66,6 +77,9 @@ module thy_coin_tb_apb
     next_start = 0;
     poll_start = -1;
     error = "";
+    options = 0;
+    restarts = 0;
+    waits = 0;
 
     fd = $fopen(path, "r");
     if (fd == 0) return {"cannot open ", path};
@@ -93,6 +107,8 @@ module thy_coin_tb_apb
       access.mask = '0;
       access.value = '0;
       access.limit = 0;
+      access.prot = '0;
+      access.mode = RESET_RESTART;
       good = words.size() >= 3 && parse_dec(words[0], access.start) && parse_hex(words[2], 3, addr);
       if (good) begin
         access.addr = addr[APB_ADDR_W-1:0];
@@ -128,10 +144,63 @@ module thy_coin_tb_apb
     return "";
   endfunction
 
+  // Read apb_drive.txt if it exists
+  // A line names an access by its place among the access lines of apb.txt,
+  // from 1, and gives its pprot and reset mode. A restart access (the default)
+  // starts again with a setup phase after reset, an early one may also start
+  // in reset, and a hold access keeps every signal through reset until pready.
+  function automatic string load_options(input string path);
+    int fd;
+    int line_number;
+    string line;
+    bit given[longint];
+
+    fd = $fopen(path, "r");
+    if (fd == 0) return "";
+
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      words_t words;
+      longint number;
+      logic [255:0] prot;
+      string where;
+      bit good;
+
+      line_number++;
+      words = split_words(line);
+      if (words.size() == 0) continue;
+
+      where = $sformatf("%s:%0d", path, line_number);
+      good = words.size() == 3 && parse_dec(words[0], number) && parse_hex(words[1], 1, prot);
+      good = good && number >= 1 && number <= longint'(accesses.size()) && !given.exists(number) &&
+          prot[255:3] == '0;
+      if (good) begin
+        given[number] = 1'b1;
+        accesses[number-1].prot = prot[2:0];
+        case (words[2])
+          "restart": accesses[number-1].mode = RESET_RESTART;
+          "early": accesses[number-1].mode = RESET_EARLY;
+          "hold": accesses[number-1].mode = RESET_HOLD;
+          default: good = 1'b0;
+        endcase
+      end
+      if (!good) begin
+        $fclose(fd);
+        return {where, ": bad APB option line"};
+      end
+      options++;
+    end
+    $fclose(fd);
+    return "";
+  endfunction
+
   // Close an access whose access phase met pready
   // A poll whose read misses its value reads again from the next edge, and
   // fails once MAXCYCLES edges have passed since its first setup phase.
   always @(posedge clk) begin
+    if (phase == PHASE_ACCESS && psel && penable && !pready) waits++;
     if (phase == PHASE_ACCESS && psel && penable && pready) begin
       phase = PHASE_IDLE;
       next_start = cycle + 1;
@@ -152,36 +221,38 @@ module thy_coin_tb_apb
   end
 
   // Drive the coming edge
-  // Reset abandons an access, which starts again with its setup phase.
+  // Reset ends an access in restart or early mode, which starts again with its
+  // setup phase. Only early and hold accesses start while the edge is in reset.
   always @(negedge clk) begin
-    if (!rst_n) begin
-      phase   = PHASE_IDLE;
-      psel    = 1'b0;
-      penable = 1'b0;
-    end else begin
-      case (phase)
-        PHASE_IDLE: begin
-          if (accesses.size() != 0 && accesses[0].start <= cycle && next_start <= cycle) begin
-            phase = PHASE_SETUP;
-            if (accesses[0].kind == ACCESS_POLL && poll_start < 0) poll_start = cycle;
-            psel    = 1'b1;
-            penable = 1'b0;
-            pwrite  = accesses[0].kind == ACCESS_WRITE;
-            paddr   = accesses[0].addr;
-            pwdata  = accesses[0].data;
-            pstrb   = accesses[0].strb;
-          end else begin
-            psel    = 1'b0;
-            penable = 1'b0;
-          end
-        end
-        PHASE_SETUP: begin
-          phase   = PHASE_ACCESS;
-          penable = 1'b1;
-        end
-        default: ;
-      endcase
+    if (!rst_n && phase != PHASE_IDLE && accesses[0].mode != RESET_HOLD) begin
+      phase = PHASE_IDLE;
+      restarts++;
     end
+
+    case (phase)
+      PHASE_IDLE: begin
+        if (accesses.size() != 0 && accesses[0].start <= cycle && next_start <= cycle &&
+            (rst_n || accesses[0].mode != RESET_RESTART)) begin
+          phase = PHASE_SETUP;
+          if (accesses[0].kind == ACCESS_POLL && poll_start < 0) poll_start = cycle;
+          psel    = 1'b1;
+          penable = 1'b0;
+          pwrite  = accesses[0].kind == ACCESS_WRITE;
+          paddr   = accesses[0].addr;
+          pwdata  = accesses[0].data;
+          pstrb   = accesses[0].strb;
+          pprot   = accesses[0].prot;
+        end else begin
+          psel    = 1'b0;
+          penable = 1'b0;
+        end
+      end
+      PHASE_SETUP: begin
+        phase   = PHASE_ACCESS;
+        penable = 1'b1;
+      end
+      default: ;
+    endcase
   end
 
 endmodule
