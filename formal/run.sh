@@ -8,7 +8,8 @@ BUILD_DIR=$(realpath -m "${FORMAL_BUILD:-build/formal}")
 LIMIT=${FORMAL_LIMIT:-300}
 PROOFS=(
   thy_fifo thy_ingest_frame thy_knn_select thy_ctrl thy_coarse
-  thy_coin_merge_node thy_coin_merge thy_coin_delay thy_coin_delay_opener8 thy_coin_store
+  thy_coin_merge_node thy_coin_merge thy_coin_delay thy_coin_delay_opener8
+  thy_coin_delay_opener16 thy_coin_delay_opener16_window3 thy_coin_store
 )
 DEFINES=(+define+THY_CH_SIDE=6 +define+THY_GRID=16 +define+THY_WIN=5 +define+THY_DOI_BINS=1)
 SOURCES=(
@@ -23,7 +24,7 @@ SOURCES=(
 )
 COIN_DEFINES=(
   +define+THY_COIN_N_STREAMS=4 +define+THY_COIN_STREAM_DEPTH=8
-  +define+THY_COIN_MAX_GROUP=4 +define+THY_COIN_OPENER_DEPTH=6
+  +define+THY_COIN_MAX_GROUP=4 +define+THY_COIN_OPENER_DEPTH=16
 )
 COIN_SOURCES=(
   rtl/coin/thy_coin_pkg.sv rtl/coin/thy_coin_cfg_if.sv rtl/coin/thy_coin_store_if.sv
@@ -105,7 +106,7 @@ run_twins() {
 }
 
 run_twins "verilator twins" thy_prop_tb "${DEFINES[@]}" "${SOURCES[@]}"
-run_twins "coin twins" thy_coin_prop_tb "${COIN_DEFINES[@]}" "${COIN_SOURCES[@]}"
+run_twins "coin twins" thy_coin_prop_tb "${COIN_DEFINES[@]}" +incdir+formal "${COIN_SOURCES[@]}"
 
 # Summarize
 echo "formal: summary"

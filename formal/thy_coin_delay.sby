@@ -3,7 +3,8 @@
 # Environment: merged singles rise in time and are held until taken, and the bound stays
 # below every later single. An opener is pushed only with a take and more than WINDOW after
 # the previous opener, which covers every opener choice of the prompt unit. prompt_ready is
-# free, there is no reload, and times are 7-bit signed values widened to 40 bits.
+# free and there is no reload.
+# Times are 7-bit signed values widened to 40 bits.
 
 [tasks]
 window0
@@ -15,7 +16,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc bitwuzla
+smtbmc --syn bitwuzla
 
 [script]
 window0: read_slang -DFORMAL -DTHY_COIN_N_STREAMS=4 -DTHY_COIN_STREAM_DEPTH=8 -DTHY_COIN_MAX_GROUP=4 -DTHY_COIN_OPENER_DEPTH=6 thy_coin_pkg.sv thy_coin_cfg_if.sv thy_coin_merged_if.sv thy_coin_opener_if.sv thy_coin_accept_if.sv thy_coin_record_if.sv thy_coin_count_if.sv thy_coin_group_if.sv thy_coin_pairs.sv thy_coin_delay.sv thy_coin_delay_prop.sv -G WINDOW=0 -G DELAY=4 --top thy_coin_delay_prop
@@ -24,6 +25,12 @@ window3: read_slang -DFORMAL -DTHY_COIN_N_STREAMS=4 -DTHY_COIN_STREAM_DEPTH=8 -D
 hierarchy -top thy_coin_delay_prop
 # Let the pair unit take a closed group in any cycle, which covers every stall it can cause
 cutpoint w:u_dut.closed.ready
+# Free the group size, kept members, owed closes and the stream, payload and first time of each
+# waiting opener. They reach the opener queue only through the free ready above, so the cut
+# saves state without losing a case.
+cutpoint w:u_dut.size_q w:u_dut.kept_q w:u_dut.members_q w:u_dut.owed_q
+cutpoint c:$driver$u_dut.line_q*first c:$driver$u_dut.line_q*payload* c:$driver$u_dut.line_q*stream
+cutpoint c:$driver$u_dut.queue_q*payload* c:$driver$u_dut.queue_q*stream
 prep -top thy_coin_delay_prop
 
 [files]
@@ -38,3 +45,4 @@ prep -top thy_coin_delay_prop
 ../rtl/coin/thy_coin_pairs.sv
 ../rtl/coin/thy_coin_delay.sv
 thy_coin_delay_prop.sv
+thy_coin_small_time.svh

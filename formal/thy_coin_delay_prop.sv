@@ -22,32 +22,11 @@ module thy_coin_delay_prop
     input logic     [ VALUE_W-1:0] start
 );
 
+  `include "thy_coin_small_time.svh"
+
   localparam int unsigned LINE = 4;
   localparam int unsigned WAITING_W = OPENER_W + 1;
   localparam int unsigned SPAN_W = DELAY_W + 1;
-
-  typedef logic signed [VALUE_W-1:0] value_t;
-  typedef logic signed [VALUE_W:0] sum_t;
-
-  localparam sum_t SUM_HIGH = sum_t'(2 ** (VALUE_W - 1) - 1);
-  localparam sum_t SUM_LOW = -sum_t'(2 ** (VALUE_W - 1));
-
-  // Widen a small signed value to a time, so the values around zero cross the time wrap
-  function automatic logic [TIME_W-1:0] time_of(input value_t value);
-    return {{(TIME_W - VALUE_W) {value[VALUE_W-1]}}, value};
-  endfunction
-
-  // Move a value up or down by one, held inside its range
-  function automatic value_t moved(input value_t value, input logic up);
-    sum_t sum;
-    sum = up ? sum_t'(value) + 1 : sum_t'(value) - 1;
-    if (sum > SUM_HIGH) begin
-      return value_t'(SUM_HIGH);
-    end else if (sum < SUM_LOW) begin
-      return value_t'(SUM_LOW);
-    end
-    return value_t'(sum);
-  endfunction
 
   thy_coin_cfg_if cfg ();
   thy_coin_merged_if merged ();
@@ -159,58 +138,71 @@ module thy_coin_delay_prop
 
   assign waiting = WAITING_W'(u_dut.lined_q) + WAITING_W'(u_dut.queued_q);
 
-  // Line the waiting openers up, oldest first
+  // Place each waiting opener by its line slot or its queue slot
+  localparam int unsigned LINE_W = $clog2(LINE + 1);
   localparam int unsigned QUEUE_DEPTH = OPENER_DEPTH - LINE;
   localparam int unsigned QUEUE_W = width_of(QUEUE_DEPTH);
+  localparam int unsigned GAP_W = VALUE_W + WAITING_W + $clog2(WINDOW + 2) + 1;
 
-  logic   [OPENER_DEPTH-1:0][TIME_W-1:0] order;
-  logic   [OPENER_DEPTH-1:0][TIME_W-1:0] offset;
-  logic                                  taken_valid;
-  value_t                                taken_value;
-  logic   [      TIME_W-1:0]             reach;
-  logic   [      TIME_W-1:0]             span;
-  logic                                  counts_agree;
-  logic                                  frames_agree;
-  logic                                  spacing_agrees;
-  logic                                  source_agrees;
+  typedef logic signed [GAP_W-1:0] gap_t;
+
+  localparam gap_t WINDOW_GAP = gap_t'(WINDOW);
+  localparam gap_t SPAN_GAP = gap_t'(DELAY + WINDOW);
+
+  // Distance from an earlier value to a later one
+  function automatic gap_t gap(input value_t later, input value_t earlier);
+    return gap_t'(later) - gap_t'(earlier);
+  endfunction
+
+  // Least distance from an opener to the newest when that many openers follow it
+  function automatic gap_t least_gap(input logic [WAITING_W-1:0] behind);
+    return gap_t'(behind) * (WINDOW_GAP + 1);
+  endfunction
 
   // Step a queue pointer with wrap
   function automatic logic [QUEUE_W-1:0] step_slot(input logic [QUEUE_W-1:0] pointer);
     return (pointer == QUEUE_W'(QUEUE_DEPTH - 1)) ? '0 : pointer + 1'b1;
   endfunction
 
-  logic [QUEUE_DEPTH-1:0][QUEUE_W-1:0] queue_pointer;
-  logic [    QUEUE_W-1:0]              write_expected;
+  logic   [QUEUE_DEPTH-1:0][QUEUE_W-1:0] queue_place;
+  logic   [QUEUE_DEPTH-1:0]              queue_live;
+  value_t [QUEUE_DEPTH-1:0]              queue_value;
+  value_t [       LINE-1:0]              line_value;
+  value_t                                line_newest;
+  logic   [      QUEUE_W:0]              write_sum;
+  logic   [    QUEUE_W-1:0]              write_expected;
 
+  // Count each queue slot's place behind the read pointer
   always_comb begin
-    queue_pointer[0] = u_dut.read_q;
-    for (int j = 1; j < QUEUE_DEPTH; j++) begin
-      queue_pointer[j] = step_slot(queue_pointer[j-1]);
-    end
-    write_expected = u_dut.read_q;
-    for (int j = 0; j < QUEUE_DEPTH; j++) begin
-      if (j < u_dut.queued_q) begin
-        write_expected = step_slot(write_expected);
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (QUEUE_W'(slot) >= u_dut.read_q) begin
+        queue_place[slot] = QUEUE_W'(slot) - u_dut.read_q;
+      end else begin
+        queue_place[slot] = QUEUE_W'(slot + QUEUE_DEPTH) - u_dut.read_q;
       end
+      queue_live[slot]  = OPENER_W'(queue_place[slot]) < u_dut.queued_q;
+      queue_value[slot] = value_of(u_dut.queue_q[slot].time_ext);
     end
-  end
 
-  always_comb begin
-    for (int k = 0; k < OPENER_DEPTH; k++) begin
-      order[k] = '0;
-      if (k < LINE && k < u_dut.lined_q) begin
-        order[k] = u_dut.line_q[k].single.time_ext;
+    line_newest = value_of(u_dut.line_q[0].single.time_ext);
+    for (int slot = 0; slot < LINE; slot++) begin
+      line_value[slot] = value_of(u_dut.line_q[slot].single.time_ext);
+      if (LINE_W'(slot + 1) == u_dut.lined_q) begin
+        line_newest = line_value[slot];
       end
-      for (int j = 0; j < QUEUE_DEPTH; j++) begin
-        if (k == u_dut.lined_q + j) begin
-          order[k] = u_dut.queue_q[queue_pointer[j]].time_ext;
-        end
-      end
-      offset[k] = order[k] - order[0];
+    end
+
+    write_sum = (QUEUE_W + 1)'(u_dut.read_q) + (QUEUE_W + 1)'(u_dut.queued_q);
+    write_expected = QUEUE_W'(write_sum);
+    if (write_sum >= (QUEUE_W + 1)'(QUEUE_DEPTH)) begin
+      write_expected = QUEUE_W'(write_sum - (QUEUE_W + 1)'(QUEUE_DEPTH));
     end
   end
 
   // Remember the last single taken
+  logic   taken_valid;
+  value_t taken_value;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       taken_valid <= 1'b0;
@@ -225,34 +217,57 @@ module thy_coin_delay_prop
     end
   end
 
-  assign span  = TIME_W'(DELAY_FIELD) + TIME_W'(WINDOW_FIELD);
-  assign reach = time_of(taken_value) - order[0];
+  // Openers wait in time order more than WINDOW apart, the oldest within the span of the last
+  // single taken. Each also lies far enough below the newest opener to bound the count without
+  // adding up the gaps, which keeps the induction step small at large depths.
+  logic counts_agree;
+  logic frames_agree;
+  logic spacing_agrees;
+  logic source_agrees;
 
-  // Openers sit more than WINDOW apart, none passed by the last single taken
   always_comb begin
     counts_agree = (u_dut.lined_q <= LINE) && (u_dut.queued_q <= QUEUE_DEPTH) &&
         ((u_dut.queued_q == '0) || (u_dut.lined_q != '0)) && (u_dut.read_q < QUEUE_DEPTH) &&
         (u_dut.write_q == write_expected) &&
-        (!(head_valid || taken_valid) || (u_dut.span_q == SPAN_W'(span)));
+        (!(head_valid || taken_valid) || (u_dut.span_q == SPAN_W'(DELAY + WINDOW)));
+
+    // Check the line against its frames and the newest opener
     frames_agree = 1'b1;
-    for (int k = 0; k < LINE; k++) begin
-      if (k < u_dut.lined_q) begin
-        frames_agree = frames_agree &&
-            (u_dut.line_q[k].first == u_dut.line_q[k].single.time_ext + TIME_W'(DELAY_FIELD)) &&
-            (u_dut.line_q[k].last == u_dut.line_q[k].single.time_ext + span);
+    spacing_agrees = (waiting == '0) ||
+        (opened && taken_valid && (gap(taken_value, line_value[0]) <= SPAN_GAP));
+    for (int slot = 0; slot < LINE; slot++) begin
+      if (LINE_W'(slot) < u_dut.lined_q) begin
+        frames_agree = frames_agree && is_small(u_dut.line_q[slot].single.time_ext) &&
+            (u_dut.line_q[slot].last ==
+             u_dut.line_q[slot].single.time_ext + TIME_W'(DELAY + WINDOW));
+        spacing_agrees = spacing_agrees &&
+            (gap(opener_value, line_value[slot]) >= least_gap(waiting - WAITING_W'(slot + 1)));
+      end
+      if (LINE_W'(slot + 1) < u_dut.lined_q) begin
+        spacing_agrees = spacing_agrees && (gap(line_value[slot+1], line_value[slot]) > WINDOW_GAP);
       end
     end
-    spacing_agrees = (waiting == '0) || (taken_valid && (reach <= span));
-    for (int k = 1; k < OPENER_DEPTH; k++) begin
-      if (k < waiting) begin
-        spacing_agrees = spacing_agrees && (offset[k] > offset[k-1] + TIME_W'(WINDOW_FIELD)) &&
-            (offset[k] <= reach);
+
+    // Check the queue slot by slot, then its oldest against the newest in the line
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      if (queue_live[slot]) begin
+        frames_agree = frames_agree && is_small(u_dut.queue_q[slot].time_ext);
+        spacing_agrees = spacing_agrees &&
+            (gap(opener_value, queue_value[slot]) >=
+             least_gap(WAITING_W'(u_dut.queued_q) - WAITING_W'(queue_place[slot]) - 1'b1));
+      end
+      if (OPENER_W'(queue_place[slot]) + 1'b1 < u_dut.queued_q) begin
+        spacing_agrees = spacing_agrees &&
+            (gap(queue_value[step_slot(QUEUE_W'(slot))], queue_value[slot]) > WINDOW_GAP);
       end
     end
+    if (u_dut.queued_q != '0) begin
+      spacing_agrees = spacing_agrees && (gap(queue_value[u_dut.read_q], line_newest) > WINDOW_GAP);
+    end
+
     source_agrees = (!taken_valid || (!head_valid || head_value >= taken_value)) &&
         (!taken_valid || limit >= taken_value) && (!head_valid || head_value <= limit) &&
-        (!opened || (taken_valid && opener_value <= taken_value)) &&
-        ((waiting == '0) || (opened && order[waiting-1] == time_of(opener_value)));
+        (!opened || (taken_valid && opener_value <= taken_value));
   end
 
 `ifdef FORMAL

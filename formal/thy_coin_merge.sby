@@ -23,3 +23,4 @@ prep -top thy_coin_merge_prop
 ../rtl/coin/thy_coin_merge_node.sv
 ../rtl/coin/thy_coin_merge.sv
 thy_coin_merge_prop.sv
+thy_coin_small_time.svh

@@ -21,28 +21,7 @@ module thy_coin_merge_prop
   localparam int unsigned NODES = N_STREAMS - 1;
   localparam int unsigned CAPACITY = NODES * NODE_DEPTH;
 
-  typedef logic signed [VALUE_W-1:0] value_t;
-  typedef logic signed [VALUE_W:0] sum_t;
-
-  localparam sum_t SUM_HIGH = sum_t'(2 ** (VALUE_W - 1) - 1);
-  localparam sum_t SUM_LOW = -sum_t'(2 ** (VALUE_W - 1));
-
-  // Widen a small signed value to a time, so the values around zero cross the time wrap
-  function automatic logic [TIME_W-1:0] time_of(input value_t value);
-    return {{(TIME_W - VALUE_W) {value[VALUE_W-1]}}, value};
-  endfunction
-
-  // Move a value up or down by one, held inside its range
-  function automatic value_t moved(input value_t value, input logic up);
-    sum_t sum;
-    sum = up ? sum_t'(value) + 1 : sum_t'(value) - 1;
-    if (sum > SUM_HIGH) begin
-      return value_t'(SUM_HIGH);
-    end else if (sum < SUM_LOW) begin
-      return value_t'(SUM_LOW);
-    end
-    return value_t'(sum);
-  endfunction
+  `include "thy_coin_small_time.svh"
 
   // Time order of two times on the wrapping time line
   function automatic logic time_before(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
@@ -201,10 +180,6 @@ module thy_coin_merge_prop
   localparam int unsigned RANK_W = VALUE_W + STREAM_W;
 
   typedef logic [RANK_W-1:0] rank_t;
-
-  function automatic logic is_small(input logic [TIME_W-1:0] value);
-    return value == time_of(value_t'(value[VALUE_W-1:0]));
-  endfunction
 
   function automatic logic [VALUE_W-1:0] level_of(input logic [TIME_W-1:0] value);
     return {~value[VALUE_W-1], value[VALUE_W-2:0]};

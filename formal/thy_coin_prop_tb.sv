@@ -73,7 +73,8 @@ module thy_coin_prop_tb;
       .start       (tree_start)
   );
 
-  // Delayed unit stimulus, one instance per configuration of the proof
+  // Delayed unit stimulus, one instance per WINDOW of the proofs, each with the largest DELAY
+  // that the joint rules accept at this OPENER_DEPTH
   logic                         delay_load;
   logic                         delay_step;
   logic                         delay_raise;
@@ -91,7 +92,7 @@ module thy_coin_prop_tb;
       thy_coin_delay_prop #(
           .VALUE_W(DELAY_VALUE_W),
           .WINDOW (window),
-          .DELAY  (4 * window + 4)
+          .DELAY  ((OPENER_DEPTH - 1) * (window + 1) - window - 1)
       ) u_delay (
           .clk         (clk),
           .rst_n       (rst_n),
