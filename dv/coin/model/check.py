@@ -198,8 +198,9 @@ def check(folder):
         log(f"  latency bound: {run.checked_bounds} records, worst margin "
             f"{run.worst_margin} cycles")
         if run.backlogged:
-            log(f"  latency bound: {run.backlogged} records past the bound read from the ports "
-                "but within the bound with every backlog counted")
+            log(f"  latency bound: {run.backlogged} records past the bound read from the ports, "
+                "where the merge falls behind or the sink stalled, within the general bound, "
+                f"least margin {run.backlog_margin} cycles")
     if run.early_margin is not None:
         log(f"  earliest close: {run.early_checked} records, least margin {run.early_margin} "
             "cycles")

@@ -296,6 +296,48 @@ def test_latency():
     done(start)
 
 
+def test_general_bound():
+    start = section("general latency bound and merge pace")
+
+    # Ten records one cycle apart from C0 + 5, two cycles of work each
+    records = [(cycle, cycle, 2) for cycle in range(105, 115)]
+    check("no work leaves by C0 + LAT_FIXED", model.Work([]).latest(100, 10) == 110)
+    check("each record seen adds two cycles", model.Work(records).latest(100, 10) == 130,
+          str(model.Work(records).latest(100, 10)))
+    work = model.Work(records + [(90, 120, 1), (80, 95, 5)])
+    check("work that may fall after C0 counts, work done before it does not",
+          work.latest(100, 10) == 131, str(work.latest(100, 10)))
+    check("work between two cycles", work.between(100, 107) == 7, str(work.between(100, 107)))
+
+    # A multiple of eight under ALL_PAIRS holds the merged stream for 28 cycles
+    paced = {}
+    for policy, stall in ((model.KILL, 0), (model.ALL_PAIRS, 0), (model.KILL, 30)):
+        test = new_test("default")
+        cycle = test.start(POLICY=policy)
+        base = test.now(cycle) - 100000
+        for stream in range(8):
+            test.single(cycle, stream, time=base)
+        later = base + (test.build.lat_fixed + 10) * test.regs["TICK"]
+        test.single(cycle + 200, 10, time=later)
+        test.single(cycle + 201, 11, time=later + 1)
+
+        # Stall the sink once the floor passes the multiple's window
+        if stall:
+            first = cycle + (base + test.regs["WINDOW"] - test.floor(cycle)) // test.regs["TICK"]
+            test.sink(first, 0)
+            test.sink(first + stall, 1)
+        run = run_of(test)
+        groups = run.sessions[-1].closed[model.PROMPT]
+        paced[policy, stall] = [group.paced for group in groups]
+    check("the merge keeps pace without pair holds", paced[model.KILL, 0] == [True, True],
+          str(paced[model.KILL, 0]))
+    check("pair holds leave the next group behind", paced[model.ALL_PAIRS, 0] == [True, False],
+          str(paced[model.ALL_PAIRS, 0]))
+    check("a sink stall leaves the next group behind", paced[model.KILL, 30] == [True, False],
+          str(paced[model.KILL, 30]))
+    done(start)
+
+
 def test_region():
     start = section("region full")
     test = new_test("small")
@@ -592,6 +634,7 @@ def main():
     test_record_fields()
     test_rules_and_registers()
     test_latency()
+    test_general_bound()
     test_region()
     test_source()
     test_loopback()

@@ -107,6 +107,9 @@ RESETS = {"WINDOW": PKG["RESET_WINDOW"], "DELAY": PKG["RESET_DELAY"], "POLICY": 
 STATUS_BITS = {name: PKG["STATUS_REFUSED_" + name] for name in RULES}
 ENERGY_MAX = (1 << PKG["ENERGY_W"]) - 1
 
+# Rounds of the general latency bound, each counting with the merges the last one certified
+GENERAL_ROUNDS = 3
+
 BUILDS = {
     "default": (48, 32, 8, 64),
     "small": (2, 8, 4, 16),
@@ -558,6 +561,9 @@ class Group:
     count_hi: int = NEVER
     index: int = 0
     optional: bool = False
+    general: int = None
+    latest: int = None
+    paced: bool = True
 
     @property
     def last(self):
@@ -574,6 +580,56 @@ class Record:
     deadline: int = NEVER
     applicable: bool = False
     seen: int = None
+
+
+class Work:
+    """The work that the general latency bound counts, each item with the span of cycles in
+    which it may happen and its cost: one per merged single and closed delayed group, two per
+    record sent and pair lookup refused."""
+
+    def __init__(self, items):
+        items = np.array(items, dtype=np.int64).reshape(-1, 3)
+        if not len(items):
+            items = np.array([[NEVER, NEVER, 0]], dtype=np.int64)
+        lo, hi, cost = items[:, 0], np.maximum(items[:, 0], items[:, 1]), items[:, 2]
+        order = np.argsort(lo, kind="stable")
+        self.lo = lo[order]
+        self.lo_sums = np.cumsum(cost[order])
+        order = np.argsort(hi, kind="stable")
+        self.hi = hi[order]
+        self.hi_sums = np.cumsum(cost[order])
+
+        # Per distinct start, the cycle less the work begun by then, and its minimum from there on
+        last = np.flatnonzero(np.append(self.lo[1:] != self.lo[:-1], True))
+        self.starts = self.lo[last]
+        self.begun = self.lo_sums[last]
+        slack = self.starts - self.begun
+        self.least_slack = np.minimum.accumulate(slack[::-1])[::-1]
+
+    @staticmethod
+    def up_to(keys, sums, cycle):
+        index = int(np.searchsorted(keys, cycle, side="right"))
+        return int(sums[index - 1]) if index else 0
+
+    def between(self, first, last):
+        """Return the most work that can happen in the cycles [first, last]."""
+        return (self.up_to(self.lo, self.lo_sums, last)
+                - self.up_to(self.hi, self.hi_sums, first - 1))
+
+    def latest(self, c0, fixed):
+        """Return the last cycle t >= c0 with t <= c0 + fixed + between(c0, t).
+
+        A record leaves by C0 + LAT_FIXED plus the work from C0 until it leaves, so no later
+        cycle can be its leaving cycle.
+        """
+        limit = c0 + fixed - self.up_to(self.hi, self.hi_sums, c0 - 1)
+        first = int(np.searchsorted(self.starts, c0, side="left"))
+        index = int(np.searchsorted(self.least_slack, limit, side="right")) - 1
+        if index >= first:
+            following = int(self.starts[index + 1]) - 1 if index + 1 < len(self.starts) else NEVER
+            return min(following, limit + int(self.begun[index]))
+        following = int(self.starts[first]) - 1 if first < len(self.starts) else NEVER
+        return min(following, limit + self.up_to(self.lo, self.lo_sums, c0 - 1))
 
 
 class Session:
@@ -618,6 +674,18 @@ class Session:
         self.estimate = 0
         self.backlog = 0
         self.index = {}
+        self.work = None
+        self.merge_work = []
+        self.merge_free = -NEVER
+        self.merge_times = []
+        self.merge_ends = []
+
+        # Place each sink stall where the floor stands when it starts
+        for first, last in model.sink.low:
+            if last >= start:
+                first = max(first, start)
+                heapq.heappush(self.merge_work, (self.floor(first),
+                                                 min(NEVER, (last - first + 1) * self.tick)))
 
     # Time base
     def now(self, cycle):
@@ -707,6 +775,7 @@ class Session:
             else:
                 self.open.members.append(single)
             self.merged_times.append(single.u)
+            heapq.heappush(self.merge_work, (single.u, self.tick))
 
         # Close by bound
         if self.open is not None and self.open.opener.u + window < limit:
@@ -719,8 +788,26 @@ class Session:
         closing.sort(key=lambda group: (self.close_of(group), group.kind))
         for group in closing:
             self.evaluate(group)
+        self.pace(limit)
         for group in closing:
             self.time_group(group)
+
+    def pace(self, limit):
+        """Run the merged stream on the time axis up to ``limit``: one cycle per single, one per
+        pair of a multiple under ALL_PAIRS, which holds the merged stream that long, and every
+        cycle of a sink stall."""
+        while self.merge_work and self.merge_work[0][0] < limit:
+            time, cost = heapq.heappop(self.merge_work)
+            self.merge_free = max(self.merge_free, time) + cost
+            self.merge_times.append(time)
+            self.merge_ends.append(self.merge_free)
+
+    def keeps_pace(self, low):
+        """Return True when the merged stream has caught up with every single and pair hold from
+        before time ``low`` within a cycle of it, so that the work after C0 is the traffic near
+        a group whose bound reads back to ``low``."""
+        index = bisect.bisect_left(self.merge_times, low)
+        return index == 0 or self.merge_ends[index - 1] <= low + self.tick
 
     def close_of(self, group):
         if group.kind == PROMPT:
@@ -754,6 +841,9 @@ class Session:
         self.close_times[group.kind].append(group.close)
         sums = self.record_sums[group.kind]
         sums.append(sums[-1] + len(group.records) + group.refused)
+        if self.policy == ALL_PAIRS and len(group.kept) >= 3:
+            heapq.heappush(self.merge_work, (group.close,
+                                             (len(group.records) + group.refused) * self.tick))
         self.groups.append(group)
 
     def prompt_pairs(self, kept):
@@ -813,8 +903,12 @@ class Session:
             record.deadline = group.deadlines[record.number]
             record.applicable = group.applicable[record.number]
 
-        # Count the group's singles as merged by its first deadline
-        if group.applicable[0] and (group.kind == PROMPT or group.records):
+        # Count the group's singles as merged by its first deadline, where the bound read from
+        # the ports holds. Elsewhere only the general bound, worked out once the run is known,
+        # certifies them.
+        group.paced = self.keeps_pace(low)
+        if group.paced and group.applicable[0] and (group.kind == PROMPT or group.records):
+            group.general = group.deadlines[0]
             self.add_certain(group.deadlines[0], group.last.key)
 
         # Guess when the group is done, for polls in predictions only. A backlog after a stall
@@ -1515,8 +1609,8 @@ class Model:
                 high = min(first_seen, later_seen)
                 if after is not None:
                     high = min(high, after.merge_hi)
-                if kind == PROMPT and group.applicable[0]:
-                    high = min(high, group.deadlines[0])
+                if kind == PROMPT and group.general is not None:
+                    high = min(high, group.general)
                 latest_take = max(s.cycle for s in group.members + [group.opener])
                 group.close_hi = self.trusted_limit(latest_take, high)
                 group.refused_hi = self.trusted_limit(latest_take, later_seen)
@@ -1533,6 +1627,42 @@ class Model:
                         if member.merge_hi > group.close_hi - 1:
                             member.merge_hi = max(member.merge_lo, group.close_hi - 1)
                             member.fate_hi = member.merge_hi
+
+    def general_bounds(self, session):
+        """Bound every group with the general latency bound and certify its merges.
+
+        The work from C0 on is counted from the records seen and from the windows of the merges,
+        closes and lookups. Each round certifies merges that shrink the next round's counts.
+        """
+        fixed = self.build.lat_fixed
+        for step in range(GENERAL_ROUNDS):
+            items = [(s.merge_lo, s.merge_hi, 1) for s in session.stored]
+            for kind in (PROMPT, DELAYED):
+                for group in session.closed[kind]:
+                    items += [(r.seen, r.seen, 2) for r in group.records if r.seen is not None]
+                    if group.refused:
+                        items.append((group.close_lo, group.refused_hi, 2 * group.refused))
+                    if kind == DELAYED:
+                        items.append((group.close_lo, group.close_hi, 1))
+            work = Work(items)
+            if step == 0:
+                session.work = work
+            added = 0
+            for group in session.groups:
+                latest = work.latest(group.c0, fixed)
+                if not self.bound_applies(group.c0, latest, session):
+                    continue
+                group.latest = latest
+                if group.general is not None and group.general <= latest:
+                    continue
+                group.general = latest
+                if group.kind == PROMPT or group.records:
+                    session.add_certain(latest, group.last.key)
+                    added += 1
+            if not added:
+                break
+            self.merge_windows(session)
+            self.group_windows(session)
 
     def check_early(self, session):
         """Fail a record seen before its group can have closed.
@@ -1585,10 +1715,8 @@ class Model:
             for record in group.records:
                 if record.seen is not None:
                     latest = record.seen
-                elif record.applicable:
-                    latest = record.deadline
                 else:
-                    latest = NEVER
+                    latest = self.record_bound(record)
                 self.event(names[5], -1, low, self.trusted_limit(group.opener.cycle, latest), rst)
 
     # Counters
@@ -1662,8 +1790,11 @@ class Model:
         self.match_records()
         for session in self.sessions:
             self.group_windows(session)
+            if not self.predict:
+                self.general_bounds(session)
             self.check_early(session)
             self.group_events(session)
+        self.judge_records()
         self.build_counters()
         self.check_accesses()
         self.check_snapshots()
@@ -1678,7 +1809,9 @@ class Model:
         self.worst_margin = None
         self.checked_bounds = 0
         self.backlogged = 0
+        self.backlog_margin = None
         self.past_bound = []
+        self.unseen = []
         for kind in (PROMPT, DELAYED):
             predicted = self.predicted_records(kind)
             self.records[kind] = predicted
@@ -1692,19 +1825,48 @@ class Model:
                 observed = [(h, w) for h, w in seen if self.resets.epoch(h) == epoch]
                 self.match_epoch(kind, epoch, mine, observed)
 
-        # A record past the bound read from the ports fails unless a backlog explains it
+    def judge_records(self):
+        """Judge the records past the bound read from the ports and the records never seen.
+
+        The bound read from the ports holds where the sink has been ready since reset and the
+        merge keeps pace with the input. A record of any other group may miss it, and then only
+        the general bound applies.
+        """
         for label, number, record in self.past_bound:
+            group = record.group
             margin = record.deadline - record.seen
-            backlog = self.backlog_bound(record)
-            if record.seen <= backlog:
-                self.backlogged += 1
-                continue
+            span = self.resets.span_at(group.c0)
+            ready = self.sink.high_throughout(0 if span is None else span[1] + 1, group.c0)
+            if ready and group.paced:
+                general = None
+            else:
+                general = self.backlog_bound(record)
+                if record.seen <= general:
+                    self.backlogged += 1
+                    if self.backlog_margin is None or general - record.seen < self.backlog_margin:
+                        self.backlog_margin = general - record.seen
+                    continue
             self.checked_bounds += 1
             if self.worst_margin is None or margin < self.worst_margin:
                 self.worst_margin = margin
-            self.fail(f"{label} record {number} left at {record.seen}, {-margin} cycles past "
-                      f"the latency bound {record.deadline} and past {backlog}, the bound with "
-                      "every backlog counted")
+            text = (f"{label} record {number} left at {record.seen}, {-margin} cycles past the "
+                    f"latency bound {record.deadline} read from the ports")
+            if general is None:
+                self.fail(text + ", with the sink ready since reset and the merge keeping pace")
+            else:
+                self.fail(text + f" and past {general}, the bound with the work from C0 on "
+                          "counted")
+        for label, record, end, last_epoch in self.unseen:
+            bound = self.record_bound(record)
+            if bound < end:
+                self.fail(f"{label} record {record.number} of the group at "
+                          f"{record.group.opener.time40} is missing: "
+                          f"{describe_record(record.word)}, bound {bound}")
+            elif record.group.optional:
+                continue
+            elif last_epoch:
+                self.undecide(f"{label} record of the group at {record.group.opener.time40} is "
+                              "still due when the run ends")
 
     def match_epoch(self, kind, epoch, predicted, observed):
         label = "delayed" if kind else "prompt"
@@ -1735,62 +1897,33 @@ class Model:
                         self.worst_margin = margin
                     continue
 
-                # Judged once every record of both kinds is matched
+                # Judged once the general bound is known
                 self.past_bound.append((label, number, record))
         starts = self.resets.starts
         end = min(starts[epoch] if epoch < len(starts) else NEVER, self.trace.end + 1)
         if self.mismatches > 5:
             self.notes.append(f"{self.mismatches} {label} records differ in all")
+        last_epoch = epoch == self.resets.epoch(self.trace.end)
         for record in predicted[len(observed):]:
-            last_epoch = epoch == self.resets.epoch(self.trace.end)
-            if record.applicable and record.deadline < end:
-                self.fail(f"{label} record {record.number} of the group at "
-                          f"{record.group.opener.time40} is missing: "
-                          f"{describe_record(record.word)}, bound {record.deadline}")
-            elif record.group.optional:
-                continue
-            elif last_epoch:
-                self.undecide(f"{label} record of the group at {record.group.opener.time40} is "
-                              "still due when the run ends")
+            self.unseen.append((label, record, end, last_epoch))
+
+    def record_bound(self, record):
+        """Return the cycle by which a record must have left, or NEVER."""
+        group = record.group
+        bound = NEVER
+        if record.applicable and (group.paced or self.predict):
+            bound = record.deadline
+        if group.latest is not None:
+            bound = min(bound, group.latest)
+        return bound
 
     def backlog_bound(self, record):
-        """Return the latency bound with the work from C0 on counted from what the ports saw.
-
-        The bound read from the ports counts only the traffic near the group. After a stall,
-        or where multiples give more records than the output sends, older singles and records
-        still drain after C0, so each count is widened to everything not known to be done
-        before C0.
-        """
+        """Return the general latency bound of a record seen, with S, Q and O the most merges,
+        other records, refused lookups and delayed closes that can fall in the cycles from C0
+        until it left."""
         group = record.group
-        session = group.session
-        c0, seen = group.c0, record.seen
-        frontier = BOTTOM
-        for trusted in self.trusted:
-            if trusted < c0 and session.start <= trusted:
-                frontier = max(frontier, max((s.key for s in session.stored
-                                              if s.cycle < trusted), default=BOTTOM))
-        others = 0
-        for kind in (PROMPT, DELAYED):
-            for other in self.records[kind]:
-                if other.seen is None or other.group.session is not session:
-                    continue
-                if other.seen < c0:
-                    frontier = max(frontier, max(x.key for x in other.pair))
-                elif other.seen < seen and other is not record:
-                    others += 1
-        singles = sum(1 for s in session.stored if s.key > frontier and s.merge_lo < seen)
-        refused = 0
-        openers = 0
-        for kind in (PROMPT, DELAYED):
-            for other in session.closed[kind]:
-                if other.last.key <= frontier and other.after is not None and \
-                        other.after.key <= frontier:
-                    continue
-                if other.last.merge_lo >= seen:
-                    continue
-                refused += other.refused
-                openers += kind == DELAYED
-        return c0 + self.build.lat_fixed + singles + 2 * (others + refused) + openers
+        work = group.session.work
+        return group.c0 + self.build.lat_fixed + work.between(group.c0, record.seen) - 2
 
     def check_accesses(self):
         self.exact = 0
