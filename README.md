@@ -235,8 +235,8 @@ local time base.
 - Stamps extended to 40 bits against a local time `now` at the take, with late
   and early limits, order and energy checks and a per-stream last accepted
   time that never grows old.
-- Per-stream regions of `STREAM_DEPTH` singles in `fakeregfile_128x64` macros,
-  and a tree of two-input merge nodes that releases one single per cycle in
+- Per-stream regions of `STREAM_DEPTH` singles, in `fakeregfile_128x64` macros
+  where a RAM holds more than 4,096 bits (in flops at the small build), and a tree of two-input merge nodes that releases one single per cycle in
   time, then stream, then arrival order, waiting only as long as a stream's
   bound requires.
 - Prompt groups within `WINDOW` of their opener, delayed groups of each opener
@@ -279,8 +279,9 @@ The layout build is the size at which `make pnr` lays the block out, with
 four streams for a two-level merge tree and 128 slots, so that the key and
 payload RAMs map to `fakeregfile_128x64` macros as at the default build, and
 the smallest `MAX_GROUP` and `OPENER_DEPTH` of the specification. It is
-linted and elaborated with the others, and the regression plays its `smoke`
-and `random_mix` cases at it.
+linted and elaborated with the others, and the regression plays every case at
+it except the Poisson target (defined for 48 streams), with a four-stream soak
+(`soak_layout`) of its own.
 
 ### Measured results
 
@@ -292,21 +293,22 @@ otherwise, by the make target named in the row.
 | Merge rate with every stream holding singles | at least 0.95 singles per cycle over 10,000 singles | 1.0000 singles per cycle over 10,400 singles | `make test` (`target_merge_rate`) |
 | 48 streams of 1.2 million Poisson singles per second, delivered 0.5 to 5 us after their time | no single late or lost, every record and counter equal to the model | 20,924 singles, none late or lost, 8,205 records (5,005 prompt, 3,200 delayed) and every counter equal to the model | `make test` (`target_poisson`) |
 | Record latency bound (`C0 + LAT_FIXED + S + 2*Q + O`, `LAT_FIXED` = 132 cycles) | every record with the sink ready | all 8,205 records of the Poisson run within it, worst margin 17 cycles, and the bound checker quiet on every group of the regression | `make test` (`target_poisson`) |
-| Regression | every run passes | 143 runs over the five builds: 142 pass and 1 is a listed known failure (see the known issues) | `make test` (`test-coin-top`) |
+| Regression | every run passes | 207 of 207 runs over the five builds pass, 47 of them at the layout build | `make test` (`test-coin-top`) |
 | Merge tree unit testbench | passes | passes at 2, 3, 5, 13, 33, 48 and 64 streams, 1.000 keys per cycle | `make test` (`test-coin-unit`) |
 | Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all five builds | `make lint`, `make elab` |
 | Line and branch coverage of the RTL over the top-level tests | 90 % each, every cover point hit | 100.00 % lines (786 of 786), 100.00 % branches (505 of 505), 64 of 64 cover points hit, 3 exclusions | `make coverage` |
-| Formal proofs at small sizes | every proof decided | 5 proofs, every one unbounded, and their assertions quiet in Verilator over 200,000 random cycles | `make formal` |
+| Formal proofs at small sizes | every proof decided | 7 proof files, every one unbounded, the opener FIFO among them at `OPENER_DEPTH` 16, and their assertions quiet in Verilator over 200,000 random cycles | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test, none waived | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +16.6 ps, on the APB read from `paddr` to `prdata`. The worst register-to-register path has +411.0 ps, and the fast corner +532.4 ps | `make synth` (`synth-coin`) |
 | Cells after synthesis, report total | | 323,258 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
 | Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | no verdict yet. 67,465 cells after synthesis and 74,524 after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +18.9 / hold +59.7 ps and BC setup +496.6 / hold +5.1 ps. Detailed routing needs about 18 GB and was stopped at 60 % of its first pass when the machine ran short of memory | `make pnr` (`pnr-coin_layout`) |
-| Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the committed RTL: 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in 15 min to build and run | `make gls` (`gls-coin`) |
+| Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the committed RTL: 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in about 17 min to build and run. This run used the testbench before its APB driver took a `pprot` and a reset mode per access, which leaves every existing case's stimulus the same | `make gls` (`gls-coin`) |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the 51 (48 `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr`) known at every clock edge, edges 1 to 8 in reset and 9 to 24 after it, on the same netlist | `make gls` (`gls-coin`) |
 
-The coverage run plays 25 cases at the default build and the same 25 at the
-small build, whose regions are small enough to stay in flops, and leaves out
-the two target cases. Its three exclusions, each with its reason, are in
+The coverage run plays 25 of the cases at the default build and the same 25 at
+the small build, whose regions are small enough to stay in flops. It leaves out
+the two target cases and the adversarial cases added after it (the `meet_`,
+`edge_` and soak cases and five others), which the regression plays. Its three exclusions, each with its reason, are in
 `dv/coverage/coin_exclusions.txt`: a function that runs only at elaboration,
 and the saturation arm of the 32-bit group size in the prompt and delayed
 units, which needs 2**32 - 1 members in one group. The cover points in
@@ -314,25 +316,29 @@ units, which needs 2**32 - 1 members in one group. The cover points in
 delayed groups, every discard reason, every group size up to overflow, drops
 for each cause, groups closed by the bound and by a single, equal times across
 streams, both edges of the delayed window, every joint-rule refusal, syncs
-taken and ignored, a drain with a stalled sink and the meeting cases of the
-interface document.
+taken and ignored, a drain with a stalled sink and every meeting case of the
+interface document except a single equal to its stream's bound.
 
 The proofs run with 4 streams, `STREAM_DEPTH` 8 and `MAX_GROUP` 4, and every
-one is unbounded:
+one is unbounded (times from `make formal`):
 
 | Proof | Property | Engine and time |
 |---|---|---|
-| `thy_coin_merge_node` | output in time then input order, no key lost or duplicated, a head that may leave pops within 3 cycles while the output stalls at most 2 cycles in a row | PDR, 29 s |
-| `thy_coin_merge` | the root of the four-stream tree pops keys in time then stream order, and every key entered leaves exactly once | k-induction, 6 s |
-| `thy_coin_delay` | the opener FIFO never fills with `OPENER_DEPTH` 6 for `(WINDOW, DELAY)` of (0, 4), (1, 8) and (3, 16) | k-induction, 88 s |
-| `thy_coin_delay_opener8` | the same with `OPENER_DEPTH` 8 for (0, 6) and (1, 12) | k-induction, 139 s |
+| `thy_coin_merge_node` | output in time then input order, no key lost or duplicated, a head that may leave pops within 3 cycles while the output stalls at most 2 cycles in a row | PDR, 23 s |
+| `thy_coin_merge` | the root of the four-stream tree pops keys in time then stream order, and every key entered leaves exactly once | k-induction, 5 s |
+| `thy_coin_delay` | the opener FIFO never fills with `OPENER_DEPTH` 6 for `(WINDOW, DELAY)` of (0, 4), (1, 8) and (3, 16) | k-induction, 43 s |
+| `thy_coin_delay_opener8` | the same with `OPENER_DEPTH` 8 for (0, 6) and (1, 12) | k-induction, 44 s |
+| `thy_coin_delay_opener16` | the same with `OPENER_DEPTH` 16, the specification's least, for (0, 14) and (1, 28) | k-induction, 98 s |
+| `thy_coin_delay_opener16_window3` | the same for (3, 56) | k-induction, 63 s |
 | `thy_coin_store` | in one region no slot is read before it is written and none is overwritten before it leaves | k-induction, 3 s |
 
-Each proof constrains its inputs as its `.sby` file states (times are small
-signed values widened to 40 bits, each side's keys rise and its bound stays at
-or below its later keys, openers are more than `WINDOW` apart). Each property
+Each proof constrains its inputs as its `.sby` file states (in the merge and
+delay proofs times are small signed values widened to 40 bits, each side's
+keys rise and its bound stays at or below its later keys, openers are more
+than `WINDOW` apart). The delay proofs leave the group and payload state of the
+delayed unit free in every cycle, which can only add behaviour. Each property
 is also a concurrent assertion in `formal/thy_coin_prop_tb.sv`, which
-Verilator runs for 200,000 cycles of random stimulus.
+Verilator runs for 200,000 cycles of random stimulus at `OPENER_DEPTH` 16.
 
 `make synth-coin` gives 323,258 cells, 48,647 of them flip-flops, and 24
 `fakeregfile_128x64` macros. The port unit and the store are the largest
@@ -346,11 +352,11 @@ register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
 |---|---|
 | The layout has no verdict | No legal build with four streams comes under 40,000 cells, because about 10,000 flip-flops (counters, group buffers, port buffers, the output FIFO and the opener FIFO) do not shrink with the stream count, so the block was laid out whole at the layout build (67,465 cells). That run, on the RTL before the port buffers were narrowed, reached detailed routing with no violation after global routing and was stopped there, because detailed routing needs about 18 GB and the machine ran short of memory beside another layout. It is one attempt. The clock reaches the registers 380 to 430 ps after the edge while the ports are referenced to 0 ps, so clock-tree synthesis added 6,764 hold buffers on the input paths, and the BC hold slack after global routing is only +5.1 ps. A port latency as for `thy_ref` and the hold repair after global routing that `thy_ingest` uses are the next steps. |
 | The APB read path has a thin margin after synthesis | The read from `paddr` to `prdata` is combinational, because APB reads complete without wait states, and has +16.6 ps at the slow corner. Most of its delay is a chain of buffers on `paddr[2]`, which layout would normally replace by a tree, but the default build has not been laid out. Selecting the snapshot and table words in the APB setup phase would shorten it. |
-| One regression run is a listed known failure | `meet_snapshot_all_pairs` at the large build fails its counter reads, because the model predicts the merged and held counts at a snapshot from group deadlines that assume the merge keeps pace with the ports. Under `ALL_PAIRS` bursts on 64 streams the merge stalls one cycle per pair, and the counts read lie below the predicted ranges. Its records match. The run is in `dv/coin/known_failures.txt`, so the regression reports it without failing. |
-| The proofs cover small sizes and chosen configurations | The opener FIFO proofs use `OPENER_DEPTH` 6 and 8, below the specification's range of 16 to 64 (the proof at 16 gave no result in 400 s), and five `(WINDOW, DELAY)` pairs, each the largest `DELAY` the rules accept for its `WINDOW`. Times are small values widened to 40 bits, so times `2**39` apart are not covered. Reloads, odd stream counts and trees past four streams are not proved. The proofs also rely on helper invariants that they assert. |
+| The proofs cover small sizes and chosen configurations | The opener FIFO is proved at `OPENER_DEPTH` 16, the least of the specification's range of 16 to 64, and at 6 and 8 below it. Depths 17 to 64 are not proved. Each proof takes the largest `DELAY` the rules accept for its `WINDOW` (eight pairs in all). Times are small values widened to 40 bits (5 to 7 bits at depth 16), so times `2**39` apart are not covered. The depth-16 proofs cut state by cell name, so a Yosys that named those cells otherwise would leave them slower, not unsound, and the Verilator twins run at depth 16 only. Reloads, odd stream counts and trees past four streams are not proved. The proofs also rely on helper invariants that they assert. |
 | The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. For the same reason no case fills every region at once with the sink stalled (`regions_full` fills all but one). |
-| The latency bound is checked in two forms | The port form, with the counts read from the ports near the group, is checked on every record whose sink was ready from `C0` on, which is stricter than the specification states. A record that misses it after a stall or a burst of multiples passes only if it meets the bound with every single and record still draining after `C0` counted. That second check is looser, and such records are left out of the worst margin. |
-| A forgotten last accepted time is not seen after a drain | A write of `LEAD` or `TICK` forgets every last accepted time, but a drained block holds none that a later single could fail against, so no test shows the forget. |
+| The latency bound is checked in two forms | The port form, with the counts read from the ports near the group, is checked on every record whose sink was ready from `C0` on and whose group the merge keeps pace with, which is stricter than the specification states. The model decides pace by running the merged stream on the time axis (one cycle per single, per `ALL_PAIRS` pair and per stall cycle) with one cycle of tolerance, which is its own reading of "within the merge rate". Any other record must meet the general bound, `C0 + LAT_FIXED` plus all the work that can fall between `C0` and its leaving cycle, which is looser (least margin 468 cycles), and such records are left out of the worst margin. In the regression 121 records, all in `meet_snapshot_all_pairs` at the large build, fall back to it. |
+| The model's order check assumes idle spans under `2**39` LSB | The model compares a stream's last accepted time with the floor by a signed 40-bit difference, so a stream idle for more than `2**39` LSB (about `2.2e9` cycles at the largest `TICK`) would make it mark the next single out of order. No simulation reaches that span, so the design's behaviour there is not tested. |
+| The testbench's APB options are not checked by the monitor | `pprot` and the reset mode of an access reach the testbench through `apb_drive.txt` only, and the monitor files do not record them, so a folder run without that file would pass with the default driver. The testbench prints how many accesses waited and restarted. The interface document gives no rule for an access cut by reset, and the model treats it like any access that reset holds back. |
 | The gate-level smoke test runs without the bound checkers | The checkers bind to RTL signals that the netlist does not keep. |
 | Two checker binds reach into unit internals | The flow and latency checkers read the store's write pointer, the delayed unit's close count and the pair units' busy flags, which no interface carries, so renaming those signals breaks the binds. |
 
@@ -393,7 +399,8 @@ every kind of traffic, error, reload and reset), and the two target jobs
 (accuracy and drop rate). `make test-coin` runs the coincidence processor's
 alone: its model self-checks, its register header check, the merge tree unit
 testbench and its regression over five builds, which includes its two target
-cases. `make lint` runs Verilator `-Wall` and slang on every shipped build of
+cases. Each runner closes on a line `NAME: N passed, N failed`, and `.ci/run`
+ends on their sum. `make lint` runs Verilator `-Wall` and slang on every shipped build of
 both blocks with their bound checkers, and on the layout wrappers of
 `syn/pnr/` at the default and small builds, and `make elab` elaborates every
 build of both blocks in Yosys and checks for latches, combinational loops and
