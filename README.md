@@ -95,7 +95,7 @@ otherwise, by the make target named in the row.
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 7 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_ingest`, `thy_norm`, `thy_time`). `thy_ref` has no passing run (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | passes in 62 min 36 s, beside a layout run, a synthesis and a gate-level run: lint and elab of both blocks at four builds each with the bound checkers and of the layout wrappers, 66 of 66 engine regression runs with the two target jobs, 137 of 137 coincidence processor runs, coverage of both blocks at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points, 10 proofs with their twins, and 60 planted faults of both blocks judged (49 killed, 6 caught, 4 proved, 1 waived). Later commits added the layout build (lint, elab and two runs) and one listed known failure, which were run alone | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | the last rehearsal (at the commit that gave every runner its closing line) ran beside a layout, a formal run and test and planted-fault runs, and took 105 min 45 s. Lint and elab of both blocks, `make test` (nine runners: 66 of 66 engine runs, 142 of 143 coincidence processor runs with the then listed known failure, the model self-checks and both unit testbenches), coverage of both blocks at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points, and the 10 proofs of that commit passed. Of the 60 planted faults 59 were judged as before, but the M20 equivalence proof reached its 900 s limit under that load, so that run failed. M20 alone then proved in 489 s. The later commits were checked alone: `make test-coin` (207 of 207 runs), `make formal` (12 proof files and both twins), coverage of the coincidence processor (unchanged figures) and its 30 planted faults (26 killed, 4 caught) | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
