@@ -356,6 +356,7 @@ register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
 | The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. For the same reason no case fills every region at once with the sink stalled (`regions_full` fills all but one). |
 | The latency bound is checked in two forms | The port form, with the counts read from the ports near the group, is checked on every record whose sink was ready from `C0` on and whose group the merge keeps pace with, which is stricter than the specification states. The model decides pace by running the merged stream on the time axis (one cycle per single, per `ALL_PAIRS` pair and per stall cycle) with one cycle of tolerance, which is its own reading of "within the merge rate". Any other record must meet the general bound, `C0 + LAT_FIXED` plus all the work that can fall between `C0` and its leaving cycle, which is looser (least margin 468 cycles), and such records are left out of the worst margin. In the regression 121 records, all in `meet_snapshot_all_pairs` at the large build, fall back to it. |
 | The model's order check assumes idle spans under `2**39` LSB | The model compares a stream's last accepted time with the floor by a signed 40-bit difference, so a stream idle for more than `2**39` LSB (about `2.2e9` cycles at the largest `TICK`) would make it mark the next single out of order. No simulation reaches that span, so the design's behaviour there is not tested. |
+| The generator refuses some heavy seeds | A seed sweep of `random_mix` and `soak_mix` (2,352 runs at the small, odd, layout and default builds, on the model before its pace check) found no design fault. Its four failures were model faults of the kind the pace check removed: with the pace check the generator refuses those seeds (`soak_mix` at the default build with seed 37, and seed 9 at 1.4 times the rate), because once the merge falls behind the ports under `ALL_PAIRS` and a stalled sink it cannot decide how full a region is, so whether they would pass is not shown. About a fifth of `random_mix` seeds are refused at the small and layout builds for the same kind of reason, and the generator's poll planning can place a resync's writes before its own poll when that poll is not predicted to end. |
 | The testbench's APB options are not checked by the monitor | `pprot` and the reset mode of an access reach the testbench through `apb_drive.txt` only, and the monitor files do not record them, so a folder run without that file would pass with the default driver. The testbench prints how many accesses waited and restarted. The interface document gives no rule for an access cut by reset, and the model treats it like any access that reset holds back. |
 | The gate-level smoke test runs without the bound checkers | The checkers bind to RTL signals that the netlist does not keep. |
 | Two checker binds reach into unit internals | The flow and latency checkers read the store's write pointer, the delayed unit's close count and the pair units' busy flags, which no interface carries, so renaming those signals breaks the binds. |
