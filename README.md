@@ -137,8 +137,9 @@ and 30 % of the period), given against a virtual clock whose latency
 `syn/config.mk` sets per unit. It is 0 for every unit except `thy_ref`, where
 it is 650 ps, inside the clock insertion delay that unit's clock tree
 measured, because the neighbors that drive and read its ports sit on the same
-tree. `make pnr` fails today, because seven of its eight unit runs pass and
-`thy_ref` has no passing run (see the known issues). The figures below are worst slacks in picoseconds, with total
+tree. `make pnr` fails today, because seven of its eight unit runs pass,
+`thy_ref` has no passing run and the coincidence processor's run has no
+verdict (see the known issues of each block). The figures below are worst slacks in picoseconds, with total
 negative slack 0 in every run that passes.
 
 | Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
@@ -259,11 +260,14 @@ decides a record or a counter, the interface document
 
 ### Release status
 
-Every feature of the specification is built and runs in the top-level tests
-at five builds. The block has been through coverage, formal proofs, planted
-faults, synthesis at the default build and a gate-level run, and none of them
-has shown data corruption or a hang. Its layout has no verdict yet (see the
-known issues), so release 1.0 is not declared.
+This is release 1.0 of the coincidence processor. Every feature of the
+specification is built and runs in the top-level tests at five builds. The
+block has been through coverage, formal proofs, planted faults, synthesis at
+the default build and a gate-level run, and none of them has shown data
+corruption or a hang. Its layout is listed as a miss: three runs at the layout
+build reached detailed routing with positive slack at both corners, and none
+of them finished detailed routing within the machine's memory and a session's
+time (see the known issues).
 
 ### Builds
 
@@ -301,7 +305,7 @@ otherwise, by the make target named in the row.
 | Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test, none waived | `make mutants` |
 | Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +16.6 ps, on the APB read from `paddr` to `prdata`. The worst register-to-register path has +411.0 ps, and the fast corner +532.4 ps | `make synth` (`synth-coin`) |
 | Cells after synthesis, report total | | 323,258 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
-| Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | no verdict yet. 67,465 cells after synthesis and 74,524 after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +18.9 / hold +59.7 ps and BC setup +496.6 / hold +5.1 ps. Detailed routing needs about 18 GB and was stopped at 60 % of its first pass when the machine ran short of memory | `make pnr` (`pnr-coin_layout`) |
+| Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | missed, no verdict after three runs. Best, the third run on the committed RTL: 65,285 cells after synthesis and 75,251 instances after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +11.7 / hold +59.5 ps and BC setup +459.0 / hold +5.0 ps, TNS 0. Detailed routing held 20 GB on three threads and went from 16,426 violations after its first pass (54 min) to 2,359 after its second (47 min), and was ended in its third pass when the session closed | `make pnr` (`pnr-coin_layout`) |
 | Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the committed RTL: 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in about 17 min to build and run. This run used the testbench before its APB driver took a `pprot` and a reset mode per access, which leaves every existing case's stimulus the same | `make gls` (`gls-coin`) |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the 51 (48 `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr`) known at every clock edge, edges 1 to 8 in reset and 9 to 24 after it, on the same netlist | `make gls` (`gls-coin`) |
 
@@ -350,7 +354,7 @@ register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
 
 | Item | Reason |
 |---|---|
-| The layout has no verdict | No legal build with four streams comes under 40,000 cells, because about 10,000 flip-flops (counters, group buffers, port buffers, the output FIFO and the opener FIFO) do not shrink with the stream count, so the block was laid out whole at the layout build (67,465 cells). That run, on the RTL before the port buffers were narrowed, reached detailed routing with no violation after global routing and was stopped there, because detailed routing needs about 18 GB and the machine ran short of memory beside another layout. It is one attempt. The clock reaches the registers 380 to 430 ps after the edge while the ports are referenced to 0 ps, so clock-tree synthesis added 6,764 hold buffers on the input paths, and the BC hold slack after global routing is only +5.1 ps. A port latency as for `thy_ref` and the hold repair after global routing that `thy_ingest` uses are the next steps. |
+| The layout is missed | No legal build with four streams comes under 40,000 cells, because about 10,000 flip-flops (counters, group buffers, port buffers, the output FIFO and the opener FIFO) do not shrink with the stream count, so the block is laid out whole at the layout build (65,285 cells). Three runs reached detailed routing, and none finished it. The first two, on the RTL before the port buffers were narrowed, were stopped by a memory guard beside another layout and by the end of a session. The third ran alone on the committed RTL with global routing at WC setup +11.7 / hold +59.5 ps and BC setup +459.0 / hold +5.0 ps, and its detailed routing needed 20 GB on three threads and more than 100 minutes for two of its passes (16,426 and then 2,359 violations), so it was ended in the third pass with the session. Clock-tree synthesis adds about 6,500 hold buffers on the input paths, because the clock reaches the registers 380 to 430 ps after the edge while the ports are referenced to 0 ps. A port latency as for `thy_ref`, fewer flip-flops at the layout build, or a lower placement density to ease detailed routing are the next steps. |
 | The APB read path has a thin margin after synthesis | The read from `paddr` to `prdata` is combinational, because APB reads complete without wait states, and has +16.6 ps at the slow corner. Most of its delay is a chain of buffers on `paddr[2]`, which layout would normally replace by a tree, but the default build has not been laid out. Selecting the snapshot and table words in the APB setup phase would shorten it. |
 | The proofs cover small sizes and chosen configurations | The opener FIFO is proved at `OPENER_DEPTH` 16, the least of the specification's range of 16 to 64, and at 6 and 8 below it. Depths 17 to 64 are not proved. Each proof takes the largest `DELAY` the rules accept for its `WINDOW` (eight pairs in all). Times are small values widened to 40 bits (5 to 7 bits at depth 16), so times `2**39` apart are not covered. The depth-16 proofs cut state by cell name, so a Yosys that named those cells otherwise would leave them slower, not unsound, and the Verilator twins run at depth 16 only. Reloads, odd stream counts and trees past four streams are not proved. The proofs also rely on helper invariants that they assert. |
 | The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. For the same reason no case fills every region at once with the sink stalled (`regions_full` fills all but one). |
