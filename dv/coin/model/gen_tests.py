@@ -168,6 +168,24 @@ class Test:
         self.write(cycle, model.PKG["REG_ACCEPT_BASE"] + 8 * row, mask & MASK32)
         return self.write(cycle, model.PKG["REG_ACCEPT_BASE"] + 8 * row + 4, (mask >> 32) & MASK32)
 
+    def random_accept(self, cycle, refuse=0.15):
+        """Write every acceptance row, each pair refused with probability ``refuse``."""
+        n = self.build.n_streams
+        everything = (1 << n) - 1
+        for row in range(n):
+            refused = sum(1 << column for column in range(n) if self.rng.uniform() < refuse)
+            cycle = self.accept_row(cycle, row, everything & ~refused)
+        return cycle
+
+    def random_stalls(self, start, end):
+        """Stall the sink for 5 to 299 cycles at random gaps from ``start`` to ``end``."""
+        cycle = start + int(self.rng.integers(100, 600))
+        while cycle < end:
+            length = int(self.rng.integers(5, 300))
+            self.sink(cycle, 0)
+            self.sink(cycle + length, 1)
+            cycle += length + int(self.rng.integers(100, 1500))
+
     def enable(self, cycle, snapshot=False):
         return self.write(cycle, "CTRL", 1 | (2 if snapshot else 0))
 

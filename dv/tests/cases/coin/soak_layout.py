@@ -34,16 +34,6 @@ def random_config(test, policy):
     return config
 
 
-def accept_table(test, cycle):
-    rng = test.rng
-    n = test.build.n_streams
-    everything = (1 << n) - 1
-    for row in range(n):
-        refused = sum(1 << column for column in range(n) if rng.uniform() < 0.15)
-        cycle = test.accept_row(cycle, row, everything & ~refused)
-    return cycle
-
-
 def event_singles(test, kind, size):
     """Return (offset, module, energy) of one placed event, the opener at offset 0."""
     rng = test.rng
@@ -193,16 +183,6 @@ def traffic(test, start, cycles, stop=None):
     return last
 
 
-def stalls(test, start, end):
-    rng = test.rng
-    cycle = start + int(rng.integers(100, 600))
-    while cycle < end:
-        length = int(rng.integers(5, 300))
-        test.sink(cycle, 0)
-        test.sink(cycle + length, 1)
-        cycle += length + int(rng.integers(100, 1500))
-
-
 def fill(test, cycle):
     """Burst on every stream, then fill one region past its depth while the others are silent,
     and return the cycle after the last offer."""
@@ -263,7 +243,7 @@ def build(test):
         configs += 1
         return random_config(test, policies[(configs - 1) % 3])
 
-    cycle = test.start(accept_table(test, 10), **next_config()) + 50
+    cycle = test.start(test.random_accept(10), **next_config()) + 50
     for segment in range(SEGMENTS):
         length = int(rng.integers(3000, 6000))
         choice = rng.uniform()
@@ -272,16 +252,16 @@ def build(test):
         if choice < 0.1 or segment == SEGMENTS // 2:
             reset = cycle + int(rng.integers(length // 4, length))
             last = traffic(test, cycle, length, stop=reset)
-            stalls(test, cycle, last)
+            test.random_stalls(cycle, last)
             test.reset(reset, int(rng.integers(1, 6)))
             test.sink(reset + 1, 1)
             test.note(f"segment {segment}: reset at {reset}")
-            after = accept_table(test, reset + int(rng.integers(0, 40)))
+            after = test.random_accept(reset + int(rng.integers(0, 40)))
             cycle = test.start(after, **next_config()) + 50
             continue
 
         last = traffic(test, cycle, length)
-        stalls(test, cycle, last)
+        test.random_stalls(cycle, last)
         control(test, cycle, length)
 
         # Fill the port buffers and a region once the traffic has certainly merged
@@ -300,7 +280,7 @@ def build(test):
             cycle = test.resync(end, value & MASK40, **next_config())
         else:
             after = test.quiesce(end)
-            after = accept_table(test, after)
+            after = test.random_accept(after)
             cycle = test.enable(after) + 2
         test.write(cycle, "STATUS", 0x4)
         cycle += 20

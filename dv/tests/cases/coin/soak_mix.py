@@ -31,16 +31,6 @@ def random_config(test):
     return config
 
 
-def accept_table(test, cycle):
-    rng = test.rng
-    n = test.build.n_streams
-    everything = (1 << n) - 1
-    for row in range(n):
-        refused = sum(1 << column for column in range(n) if rng.uniform() < 0.15)
-        cycle = test.accept_row(cycle, row, everything & ~refused)
-    return cycle
-
-
 def traffic(test, start, cycles, stop=None):
     """Send source traffic with injected errors up to ``stop`` and return the last offer cycle."""
     rng = test.rng
@@ -88,19 +78,9 @@ def traffic(test, start, cycles, stop=None):
     return last
 
 
-def stalls(test, start, end):
-    rng = test.rng
-    cycle = start + int(rng.integers(100, 600))
-    while cycle < end:
-        length = int(rng.integers(5, 300))
-        test.sink(cycle, 0)
-        test.sink(cycle + length, 1)
-        cycle += length + int(rng.integers(100, 1500))
-
-
 def build(test):
     rng = test.rng
-    accept_table(test, 10)
+    test.random_accept(10)
     cycle = test.start(**random_config(test)) + 50
 
     for segment in range(SEGMENTS):
@@ -111,7 +91,7 @@ def build(test):
         if choice < 0.15 or segment == SEGMENTS // 2:
             reset = cycle + int(rng.integers(200, length))
             last = traffic(test, cycle, length, stop=reset)
-            stalls(test, cycle, last)
+            test.random_stalls(cycle, last)
             test.reset(reset, int(rng.integers(1, 6)))
             test.sink(reset + 1, 1)
             test.note(f"segment {segment}: reset at {reset}")
@@ -119,7 +99,7 @@ def build(test):
             continue
 
         last = traffic(test, cycle, length)
-        stalls(test, cycle, last)
+        test.random_stalls(cycle, last)
 
         # Snapshot read back in full under traffic
         if rng.uniform() < 0.4:
@@ -144,7 +124,7 @@ def build(test):
             cycle = test.resync(end, value & MASK40, **random_config(test))
         else:
             after = test.quiesce(end)
-            after = accept_table(test, after)
+            after = test.random_accept(after)
             cycle = test.enable(after) + 2
         test.write(cycle, "STATUS", 0x4)
         cycle += 20
