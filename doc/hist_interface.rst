@@ -1,0 +1,293 @@
+Histogrammer interface
+======================
+
+The top module ``thy_hist_top`` has one clock, one reset, a record input port,
+a ``frame`` input, an AXI4 master port to the sinogram memory, an APB port and
+an interrupt output. The build parameters are set by the Verilog macros of the
+histogrammer specification, which also gives the rules that decide every bin,
+memory word, bank state and counter.
+
+Ports
+-----
+
+Clock, reset, frame and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========== ===== ===== ======================================================
+Signal      Dir   Width Description
+=========== ===== ===== ======================================================
+``clk``     in    1     384 MHz clock, every port is synchronous to it
+``rst_n``   in    1     synchronous reset, active low, already synchronized;
+                        it must also reset the memory side of ``m_axi``
+``frame``   in    1     swap request, high for one cycle per request
+``irq``     out   1     high while any enabled interrupt status bit is set
+=========== ===== ===== ======================================================
+
+Record input (AXI4-Stream slave)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===================== ===== ===== ==========================================
+Signal                Dir   Width Description
+===================== ===== ===== ==========================================
+``s_axis_tvalid``     in    1
+``s_axis_tready``     out   1
+``s_axis_tdata``      in    256   one coincidence record per beat
+``s_axis_tlast``      in    1     ignored
+===================== ===== ===== ==========================================
+
+The record is the coincidence processor's record. The block reads these fields
+and ignores the others:
+
+=========== ================ ================================================
+Bits        Field            Use
+=========== ================ ================================================
+31:0        ``TIME``         ``TIME_FIRST`` and ``TIME_LAST`` of the bank
+37:32       ``MODULE_A``     module of side A
+43:38       ``MODULE_B``     module of side B
+63:44       ``DT``           time of B minus time of A, signed, TDC LSB
+64          ``KIND``         0 prompt, 1 delayed
+95:80       ``POS_X`` A      Q8.8 mm in module A's frame
+111:96      ``POS_Y`` A      Q8.8 mm in module A's frame
+117:112     ``DOI`` A        Q2.4 bins
+159:144     ``POS_X`` B      Q8.8 mm in module B's frame
+175:160     ``POS_Y`` B      Q8.8 mm in module B's frame
+181:176     ``DOI`` B        Q2.4 bins
+=========== ================ ================================================
+
+Memory (AXI4 master)
+~~~~~~~~~~~~~~~~~~~~
+
+================= ===== ===== ================================================
+Signal            Dir   Width Description
+================= ===== ===== ================================================
+``m_axi_awid``    out   7     entry number, or 127 for a clear burst
+``m_axi_awaddr``  out   40    byte address, 16-byte aligned
+``m_axi_awlen``   out   8     0 for a table write, 15 for a clear burst
+``m_axi_awsize``  out   3     4 (16 bytes)
+``m_axi_awburst`` out   2     INCR
+``m_axi_awvalid`` out   1
+``m_axi_awready`` in    1
+``m_axi_wdata``   out   128
+``m_axi_wstrb``   out   16    all ones
+``m_axi_wlast``   out   1
+``m_axi_wvalid``  out   1
+``m_axi_wready``  in    1
+``m_axi_bid``     in    7
+``m_axi_bresp``   in    2     OKAY, or an error (SLVERR, DECERR)
+``m_axi_bvalid``  in    1
+``m_axi_bready``  out   1     high from the second cycle after reset
+``m_axi_arid``    out   7     entry number
+``m_axi_araddr``  out   40    byte address, 16-byte aligned
+``m_axi_arlen``   out   8     0
+``m_axi_arsize``  out   3     4 (16 bytes)
+``m_axi_arburst`` out   2     INCR
+``m_axi_arvalid`` out   1
+``m_axi_arready`` in    1
+``m_axi_rid``     in    7
+``m_axi_rdata``   in    128
+``m_axi_rresp``   in    2
+``m_axi_rlast``   in    1     ignored, every read is one beat
+``m_axi_rvalid``  in    1
+``m_axi_rready``  out   1     low while the data RAM's write port is busy
+================= ===== ===== ================================================
+
+W beats follow the order of their AW. A W beat may be offered before, with or
+after its AW. No transaction crosses a 4 KB boundary.
+
+Control (APB4 slave)
+~~~~~~~~~~~~~~~~~~~~
+
+=========== ===== ===== ====================================================
+Signal      Dir   Width Description
+=========== ===== ===== ====================================================
+``psel``    in    1
+``penable`` in    1
+``pwrite``  in    1
+``paddr``   in    12    byte address, bits 1:0 ignored
+``pwdata``  in    32
+``pstrb``   in    4     ignored, every write writes the whole register
+``pprot``   in    3     ignored
+``prdata``  out   32
+``pready``  out   1     high from the second cycle after reset, no wait states
+``pslverr`` out   1     set for an unmapped address or a refused write
+=========== ===== ===== ====================================================
+
+Reset
+-----
+
+While ``rst_n`` is low, and in the first cycle after it rises,
+``s_axis_tready``, ``m_axi_bready``, ``m_axi_rready`` and ``pready`` are low and
+every ``m_axi`` valid is low. From the second cycle after ``rst_n`` rises every
+port works normally, so a record or an APB access offered in the first cycle
+after reset is taken one cycle later.
+
+Registers
+---------
+
+Registers are 32 bits wide. Writes to a read-only register are ignored without
+an error. An access to an address not in the table sets ``pslverr`` and reads
+0. Bits not listed read 0. A read returns the register's value at the end of
+its setup cycle, and a written register holds its new value from the cycle
+after the access. Registers marked C can be written only while ``ENABLE`` is 0
+and the block is idle (``STATUS.IDLE``); another write to them is refused with
+``pslverr``.
+
+=========== ======================== ====== ====================================
+Offset      Name                     Access Fields and reset value
+=========== ======================== ====== ====================================
+0x000       ``ID``                   RO     0x54484831 (``THH1``)
+0x004       ``PARAM``                RO     6:0 ``PENDING``, 8 ``BIN_W`` is 32,
+                                            23:16 ``RINGS_MAX``
+0x008       ``CTRL``                 RW     0 ``ENABLE``, 1 ``BANK``,
+                                            2 ``PROMPT``, 3 ``DELAYED``,
+                                            4 ``SWAP`` (write 1, reads 0),
+                                            5 ``SNAPSHOT`` (write 1, reads 0);
+                                            reset 0
+0x00C       ``CLEAR``                WO     0 clear bank 0, 1 clear bank 1
+0x010       ``STATUS``               RO     0 ``IDLE``, 1 active bank,
+                                            2 swap pending, 6:4 bank 0 state,
+                                            10:8 bank 1 state, 16 ``ALIGN``,
+                                            17 ``OVERLAP``, 18 ``STRIDE``,
+                                            19 ``BANK``, 20 bank 0 error,
+                                            21 bank 1 error, 22 ``PROTOCOL``
+0x014       ``IRQ_STATUS``           W1C    0 bank 0 closed, 1 bank 1 closed,
+                                            2 bank 0 clean, 3 bank 1 clean,
+                                            4 bus error, 5 overrun,
+                                            6 protocol error
+0x018       ``IRQ_ENABLE``           RW     same bits as ``IRQ_STATUS``
+0x040       ``MODULE_SELECT``        RW     5:0 module of the next table write
+0x044       ``MODULE_ORIGIN_X``      RW     19:0 signed, 1/1024 mm
+0x048       ``MODULE_ORIGIN_Y``      RW     19:0 signed, 1/1024 mm
+0x04C       ``MODULE_AXIS``          RW     15:0 ``AXIS_X``, 31:16 ``AXIS_Y``,
+                                            signed Q1.14
+0x050       ``MODULE_DEPTH``         RW     15:0 ``DEPTH_X``,
+                                            31:16 ``DEPTH_Y``, signed Q1.14
+0x054       ``MODULE_AXIAL``         RW     19:0 ``AXIAL`` signed, 1/1024 mm,
+                                            31 ``Y_NEGATE``
+0x058       ``MODULE_WRITE``         WO C   any value writes the five
+                                            registers above into entry
+                                            ``MODULE_SELECT``
+0x060       ``MODULE_ENABLE_LO``     RW C   module 0 to 31 enable bits
+0x064       ``MODULE_ENABLE_HI``     RW C   module 32 to 63 enable bits
+0x070       ``PLANE_SELECT``         RW     7:0 plane table entry
+0x074       ``PLANE_DATA``           WO C   15:0 ``PLANE_OFFSET`` signed,
+                                            31 valid, written into the
+                                            selected entry
+0x080       ``DOI_SCALE``            RW C   11:0 signed, 1/1024 mm per DOI LSB
+0x084       ``DOI_OFFSET``           RW C   17:0 signed, 1/1024 mm
+0x088       ``ANGLES``               RW C   9:0, 1 to 1023
+0x08C       ``RADIAL``               RW C   9:0
+0x090       ``RADIAL_SCALE``         RW C   23:0
+0x094       ``RADIAL_CENTER``        RW C   15:0 signed
+0x098       ``RINGS``                RW C   7:0, at most ``RINGS_MAX``
+0x09C       ``Z_MIN``                RW C   21:0 signed, 1/1024 mm
+0x0A0       ``RING_SCALE``           RW C   23:0
+0x0A4       ``TOF_BINS``             RW C   7:0
+0x0A8       ``TOF_SCALE``            RW C   23:0
+0x0AC       ``TOF_CENTER``           RW C   15:0 signed
+0x0B0       ``TOF_DT_SCALE``         RW C   23:0
+0x0C0       ``KIND_STRIDE``          RW C   bytes
+0x0C4       ``TOF_STRIDE``           RW C   bytes
+0x0C8       ``PLANE_STRIDE``         RW C   bytes
+0x0CC       ``ANGLE_STRIDE``         RW C   bytes
+0x0D0       ``BANK0_BASE_LO``        RW C   address bits 31:0
+0x0D4       ``BANK0_BASE_HI``        RW C   7:0 address bits 39:32
+0x0D8       ``BANK1_BASE_LO``        RW C   address bits 31:0
+0x0DC       ``BANK1_BASE_HI``        RW C   7:0 address bits 39:32
+0x0E0       ``BANK_SIZE_LO``         RW C   size bits 31:0, bytes
+0x0E4       ``BANK_SIZE_HI``         RW C   7:0 size bits 39:32
+0x100       ``CNT_DISCARDED``        RO     records taken while disabled
+0x104       ``CNT_SWAPS``            RO     swaps taken
+0x108       ``CNT_SWAP_IGNORED``     RO     requests while disabled
+0x10C       ``CNT_OVERRUNS``         RO     requests while a swap is pending
+0x110       ``CNT_SWAP_CANCELLED``   RO     pending swaps cancelled
+0x114       ``CNT_HELD_CYCLES``      RO     cycles with a swap pending
+0x118       ``CNT_PROTOCOL_ERRORS``  RO     responses with nothing outstanding
+0x11C       ``CNT_CLEAR_ERRORS``     RO     clear bursts with an error response
+0x200       bank 0 frame counters    RO     see below
+0x280       bank 1 frame counters    RO     see below
+=========== ======================== ====== ====================================
+
+A write of ``ANGLES`` of 0, or of ``RINGS`` above ``RINGS_MAX``, or of
+``PLANE_DATA`` while ``PLANE_SELECT`` is ``PLANE_ENTRIES`` or more, is refused
+with ``pslverr``. The module and plane tables cannot be read back. The
+module table's staging registers read as written.
+
+The ``CTRL`` rules are these. A write that keeps ``ENABLE`` at 1 must keep
+``BANK``, ``PROMPT`` and ``DELAYED`` or it is refused. A write that sets
+``ENABLE`` from 0 is refused unless the block is idle and every joint rule of
+the specification holds. ``SWAP`` requests a swap only in a write that finds
+``ENABLE`` at 1 and keeps it at 1. In any other write a ``SWAP`` bit of 1 is
+counted as ignored. ``SNAPSHOT`` is taken in every write that is not refused.
+
+Frame counters
+~~~~~~~~~~~~~~
+
+Bank ``b`` has its counters at ``0x200 + 0x80*b``. They count the bank's frame
+from the cycle in which it last became active.
+
+======= ======================= ============================================
+Offset  Name                    Counts
+======= ======================= ============================================
+0x00    ``RECORDS``             records accepted into the bank
+0x04    ``PROMPT``              prompt records binned
+0x08    ``DELAYED``             delayed records binned
+0x0C    ``REJECT_KIND``         records of a disabled kind
+0x10    ``REJECT_MODULE``       equal or disabled modules
+0x14    ``REJECT_POINT``        equal transaxial points
+0x18    ``REJECT_RING``         a ring out of range
+0x1C    ``REJECT_PLANE``        no valid plane
+0x20    ``REJECT_RADIAL``       radial bin out of range
+0x24    ``REJECT_TOF``          TOF bin out of range
+0x28    ``REJECT_RANGE``        offset at or past ``BANK_SIZE``
+0x2C    ``WRITTEN``             increments written with an OKAY response
+0x30    ``SATURATED``           increments that did not fit under ``BIN_MAX``
+0x34    ``LOST``                increments lost to error responses
+0x38    ``TIME_FIRST``          ``TIME`` of the first record
+0x3C    ``TIME_LAST``           ``TIME`` of the last record
+0x40    ``OUTSTANDING``         the bank's outstanding count
+======= ======================= ============================================
+
+Memory layout of a bank
+-----------------------
+
+A bank is ``BANK_SIZE`` bytes from ``BANK_BASE``. Bin ``(kind, tof, plane,
+angle, radial)`` is the ``BIN_W``-bit little-endian value at byte offset
+``kind*KIND_STRIDE + tof*TOF_STRIDE + plane*PLANE_STRIDE + angle*ANGLE_STRIDE
++ radial*BIN_BYTES``. The strides are free, so you choose the order of the
+dimensions and any padding. A dense layout uses ``ANGLE_STRIDE =
+RADIAL*BIN_BYTES``, ``PLANE_STRIDE = ANGLES*ANGLE_STRIDE``, ``TOF_STRIDE =
+PLANES*PLANE_STRIDE`` and ``KIND_STRIDE = TOF_BINS*TOF_STRIDE``, where
+``PLANES`` is one more than the largest plane the plane table can give.
+
+Requests that meet
+------------------
+
+================================================ ===============================
+Requests                                         Outcome
+================================================ ===============================
+Two updates of one memory word                   both counted, in FIFO order;
+                                                 the second hits the first's
+                                                 entry
+An update and any table event on its entry in    the specification's table of
+one cycle                                        meetings
+A table write and a clear burst both waiting     the table write goes first; the
+                                                 clear gets one burst after every
+                                                 eight table writes
+R and B responses of different IDs               order free
+A swap request and a clear of the standby bank   the swap waits for the clear
+                                                 and is taken at the end of the
+                                                 cycle in which the bank is clean
+A frame pulse and a ``CTRL.SWAP`` write in one   one request
+cycle
+A swap request while one is pending              an overrun, merged
+A swap request and ``ENABLE`` cleared in one     the request is ignored (counted)
+write or cycle                                   and the active bank drains
+A ``CLEAR`` write and a bank that is active,     the write is refused
+draining or already clearing
+A configuration write and ``ENABLE`` 1, a        the write is refused
+draining bank, a running clear or records in
+flight
+A ``SNAPSHOT`` and counted events in the same    the copy holds the counts at
+cycle                                            the start of that cycle
+================================================ ===============================
