@@ -129,8 +129,12 @@ Registers
 Registers are 32 bits wide. Writes to a read-only register are ignored
 without an error. An access to an address not in the table sets ``pslverr``
 and reads 0. Bits not listed read 0. Write strobes apply to the writable
-registers byte by byte. A register read returns the value at the start of its
-access cycle, and a written register holds its new value from the next cycle.
+registers byte by byte. A register read returns the value at the start of the
+cycle before its access cycle, its setup cycle unless the access waited for
+``pready`` after reset, and a written register holds its new value from the
+next cycle. A read in the access after a write therefore returns the written
+value, while a change in the read's setup cycle, such as an ignored sync or
+``STATUS.IDLE`` rising, shows only in the next read.
 
 =========== ========================== ====== ===============================
 Offset      Name                       Access Fields and reset value
@@ -245,6 +249,11 @@ write that clears ``ENABLE``                    its access cycle, refused
                                                 otherwise
 Snapshot in a cycle with counter events         the snapshot holds the counts
                                                 at the start of the cycle
+Read in the access after a write to the same    returns the written value
+register
+Ignored sync or change of ``IDLE`` in the       the read returns the bit as it
+setup cycle of a ``STATUS`` read                was at the start of the setup
+                                                cycle
 Prompt and delayed records ready in the same    the order between the two kinds
 cycle                                           is free, each kind keeps its
                                                 own order

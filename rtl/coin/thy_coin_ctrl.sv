@@ -143,6 +143,29 @@ module thy_coin_ctrl
   assign mapped = sel_id || sel_param || sel_ctrl || sel_status || sel_config || sel_counters ||
                   sel_stored || sel_dropped;
 
+  // Register the decode that reaches pslverr in every cycle of a transfer but its last. APB puts
+  // a setup phase before every access and holds paddr and pwrite until the access completes, so
+  // in the access cycle these flops hold the decode of the access's own address, and pslverr
+  // does not depend on paddr.
+  logic decode_load;
+  logic unmapped_q;
+  logic config_sel_q;
+  logic ctrl_sel_q;
+
+  assign decode_load = psel && !access;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unmapped_q   <= 1'b0;
+      config_sel_q <= 1'b0;
+      ctrl_sel_q   <= 1'b0;
+    end else begin
+      unmapped_q   <= decode_load && !mapped;
+      config_sel_q <= decode_load && sel_config;
+      ctrl_sel_q   <= decode_load && sel_ctrl;
+    end
+  end
+
   // Form IDLE from the busy flags and the output FIFO
   logic out_empty;
   logic units_busy;
@@ -160,8 +183,8 @@ module thy_coin_ctrl
   logic config_refused;
   logic time_write;
 
-  assign config_write = write_access && sel_config && config_open;
-  assign config_refused = write_access && sel_config && !config_open;
+  assign config_write = write_access && config_sel_q && config_open;
+  assign config_refused = write_access && config_sel_q && !config_open;
   assign time_write = config_write && (sel_late_limit || sel_lead || sel_tick);
 
   logic [WINDOW_W-1:0] window_q;
@@ -318,7 +341,7 @@ module thy_coin_ctrl
   logic snapshot;
   logic [RULES-1:0] refused_q;
 
-  assign ctrl_write = write_access && sel_ctrl && pstrb[0];
+  assign ctrl_write = write_access && ctrl_sel_q && pstrb[0];
   assign enable_request = ctrl_write && pwdata[CTRL_ENABLE] && !enable_q;
   assign enable_refused = enable_request && (rule_failed != '0);
   assign snapshot = ctrl_write && pwdata[CTRL_SNAPSHOT] && !enable_refused;
@@ -459,8 +482,11 @@ module thy_coin_ctrl
       .dropped_words(dropped_words)
   );
 
-  // Read a register
+  // Read a register. The word is formed from the address in the cycle before the access cycle,
+  // the setup phase or a cycle the access waited for pready, and registered, so prdata comes
+  // from a flop and reads return the registers as they were at the start of that cycle.
   logic [31:0] read_value;
+  logic [31:0] read_q;
   logic [TABLE_W-1:0] table_row;
 
   assign table_row = TABLE_W'(table_q[row_index[STREAM_W-1:0]]);
@@ -512,7 +538,17 @@ module thy_coin_ctrl
     end
   end
 
-  assign prdata  = (access && !pwrite) ? read_value : '0;
-  assign pslverr = access && (!mapped || config_refused || enable_refused);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_q <= '0;
+    end else if (decode_load && !pwrite) begin
+      read_q <= read_value;
+    end else begin
+      read_q <= '0;
+    end
+  end
+
+  assign prdata  = read_q;
+  assign pslverr = access && (unmapped_q || config_refused || enable_refused);
 
 endmodule

@@ -276,6 +276,35 @@ def test_rules_and_registers():
     done(start)
 
 
+def test_read_cycle():
+    start = section("cycle at which a read samples its register")
+    test = new_test("small")
+    after = test.enable(10)
+    first = test.read(after + 5, "STATUS")
+    test.sync(first - 1, ignored=True)
+    second = test.read(first, "STATUS")
+    after = test.write(second, "STATUS", 0x4)
+    third = test.read(after + 5, "STATUS")
+    test.sync(third - 2, ignored=True)
+    after = test.write(third, "CTRL", 0)
+    test.read(after, "CTRL")
+    test.end(after + 10)
+    run = test.predict()
+    reads = [a for a in run.accesses if not a.write]
+    values = [a.expect for a in reads]
+    ignored = 1 << PKG["STATUS_SYNC_IGNORED"]
+    check("a read samples in the cycle before its access cycle",
+          all(a.sampled == a.cycle - 1 for a in reads) and
+          all(a.sampled == a.cycle for a in run.accesses if a.write))
+    check("ignored sync in the setup cycle not seen", not values[0] & ignored, f"{values[0]:x}")
+    check("ignored sync seen by the next read", values[1] & ignored, f"{values[1]:x}")
+    check("ignored sync in the cycle before the setup cycle seen", values[2] & ignored,
+          f"{values[2]:x}")
+    check("read in the access after a write returns the written value", values[3] == 0,
+          f"{values[3]:x}")
+    done(start)
+
+
 def test_latency():
     start = section("latency bound of an isolated pair")
     test = new_test("default")
@@ -633,6 +662,7 @@ def main():
     test_policies()
     test_record_fields()
     test_rules_and_registers()
+    test_read_cycle()
     test_latency()
     test_general_bound()
     test_region()

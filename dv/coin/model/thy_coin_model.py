@@ -378,6 +378,7 @@ class Access:
     expect_err: int = None
     unknown: int = 0
     snapshot: object = None
+    sampled: int = None
 
 
 @dataclass
@@ -402,6 +403,10 @@ class ApbReplay:
 
     def peek(self):
         return self.accesses[self.index].cycle if self.index < len(self.accesses) else NEVER
+
+    def reading(self):
+        """Return whether the next access is a read."""
+        return self.index < len(self.accesses) and not self.accesses[self.index].write
 
     def pop(self):
         self.index += 1
@@ -430,6 +435,10 @@ class ApbDriver:
         while self.resets.blocked(access):
             access = self.resets.span_at(access)[1] + 2
         return access
+
+    def reading(self):
+        """Return whether the next access is a read."""
+        return self.index < len(self.commands) and self.commands[self.index].kind != "W"
 
     def pop(self):
         command = self.commands[self.index]
@@ -1015,7 +1024,7 @@ class Model:
         syncs = trace.syncs
         cycle = 0
         while True:
-            candidates = [trace.apb.peek(), self.resets.next_start(cycle)]
+            candidates = [self.apb_due(), self.resets.next_start(cycle)]
             if take_index < len(self.takes):
                 candidates.append(self.takes[take_index][0])
             if sync_index < len(syncs):
@@ -1047,7 +1056,7 @@ class Model:
             if sync_index < len(syncs) and syncs[sync_index] == cycle:
                 self.sync(cycle)
                 sync_index += 1
-            if trace.apb.peek() == cycle:
+            if self.apb_due() == cycle:
                 access = trace.apb.pop()
                 self.apb(cycle, access)
                 trace.apb.done(access, self)
@@ -1328,12 +1337,12 @@ class Model:
         value = access.expect if isinstance(access.expect, int) else 0
         if access.unknown & (1 << PKG["STATUS_IDLE"]):
             session = self.session
-            session.finalize(self.finalize_limit(access.cycle - 1))
+            session.finalize(self.finalize_limit(access.sampled - 1))
             quiet = (session.open is None and not session.fifo and not session.heap
                      and not any(self.buffers))
-            if quiet and access.cycle - 1 >= session.estimate + 8:
+            if quiet and access.sampled - 1 >= session.estimate + 8:
                 value |= 1 << PKG["STATUS_IDLE"]
-                self.trust(access.cycle)
+                self.trust(access.sampled)
         return value
 
     def trust(self, cycle):
@@ -1364,6 +1373,19 @@ class Model:
             self.writes["sync_ignored"] = True
 
     # APB
+    def apb_due(self):
+        """Return the cycle at which the next access acts on the model.
+
+        A write acts in its access cycle. A read returns the registers as they were at the
+        start of the cycle before its access cycle, so it is handled in that cycle, before the
+        cycle's sync, takes and checks. An access that completes in reset or in the cycle after
+        it is left to the reset, which fails it."""
+        apb = self.trace.apb
+        cycle = apb.peek()
+        if cycle < NEVER and apb.reading() and not self.resets.blocked(cycle):
+            return cycle - 1
+        return cycle
+
     def decode(self, addr):
         n = self.build.n_streams
         addr &= 0xFFC
@@ -1379,7 +1401,10 @@ class Model:
         return None, None
 
     def apb(self, cycle, access):
+        """Handle an access at ``cycle``, its access cycle for a write and the cycle before it
+        for a read."""
         name, index = self.decode(access.addr)
+        access.sampled = cycle
         access.snapshot = self.snapshot
         self.accesses.append(access)
         if name is None:
@@ -1396,9 +1421,11 @@ class Model:
                 if access.poll and access.poll[2] and access.rdata & idle_bit:
                     self.trust(cycle)
                 elif not access.poll:
-                    self.undecide(f"STATUS read at {cycle} meets a drain whose end is not known")
+                    self.undecide(f"STATUS read at {access.cycle} meets a drain whose end is not "
+                                  "known")
             elif access.unknown and not access.poll:
-                self.undecide(f"STATUS read at {cycle} meets a drain whose end is not known")
+                self.undecide(f"STATUS read at {access.cycle} meets a drain whose end is not "
+                              "known")
 
     def read(self, cycle, access, name, index):
         if name == "ID":

@@ -15,6 +15,12 @@ module thy_coin_ctrl_chk
     input logic [                                        31:0]                prdata,
     input logic                                                               pready,
     input logic                                                               pslverr,
+    input logic                                                               mapped,
+    input logic                                                               sel_config,
+    input logic                                                               sel_ctrl,
+    input logic                                                               unmapped_q,
+    input logic                                                               config_sel_q,
+    input logic                                                               ctrl_sel_q,
     input logic                                                               m_axis_tvalid,
     input logic                                                               m_axis_tready,
     input logic [                              AXIS_OUT_W-1:0]                m_axis_tdata,
@@ -217,6 +223,16 @@ module thy_coin_ctrl_chk
   ))
   else $error("APB access dropped before pready");
 
+  // The read word and the decode are registered in the cycle before the access cycle, so every
+  // access phase must follow a cycle of the same transfer
+  a_apb_access_after_setup :
+  assert property (disable iff (!rst_n) psel && penable |-> $past(psel) && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ))
+  else $error("APB access phase without a setup phase at its address");
+
   // APB completer
   a_apb_ready_in_reset :
   assert property (settling |-> !pready)
@@ -229,6 +245,11 @@ module thy_coin_ctrl_chk
   a_apb_error_in_access :
   assert property (disable iff (!rst_n) pslverr |-> psel && penable && pready)
   else $error("pslverr outside an access phase");
+
+  a_apb_decode_held :
+  assert property (disable iff (!rst_n) psel && penable && pready |->
+      unmapped_q == !mapped && config_sel_q == sel_config && ctrl_sel_q == sel_ctrl)
+  else $error("decode registered in the setup phase differs from the access's address");
 
   a_apb_error_data :
   assert property (disable iff (!rst_n) pslverr && !pwrite |-> prdata == '0)
@@ -291,6 +312,12 @@ bind thy_coin_ctrl thy_coin_ctrl_chk #(
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .mapped(mapped),
+    .sel_config(sel_config),
+    .sel_ctrl(sel_ctrl),
+    .unmapped_q(unmapped_q),
+    .config_sel_q(config_sel_q),
+    .ctrl_sel_q(ctrl_sel_q),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .m_axis_tdata(m_axis_tdata),
