@@ -21,7 +21,16 @@ COIN_DEFS_large := THY_COIN_N_STREAMS=64 THY_COIN_STREAM_DEPTH=64 THY_COIN_MAX_G
 # sizes are the smallest the specification allows
 COIN_DEFS_layout := THY_COIN_N_STREAMS=4 THY_COIN_STREAM_DEPTH=32 THY_COIN_MAX_GROUP=4 THY_COIN_OPENER_DEPTH=16
 
+# Histogrammer builds: PENDING, BIN_W, RINGS_MAX
+HIST_BUILDS := default small wide odd
+HIST_DEFS_default := THY_HIST_PENDING=64 THY_HIST_BIN_W=16 THY_HIST_RINGS_MAX=128
+HIST_DEFS_small := THY_HIST_PENDING=4 THY_HIST_BIN_W=16 THY_HIST_RINGS_MAX=16
+HIST_DEFS_wide := THY_HIST_PENDING=16 THY_HIST_BIN_W=32 THY_HIST_RINGS_MAX=64
+HIST_DEFS_odd := THY_HIST_PENDING=13 THY_HIST_BIN_W=16 THY_HIST_RINGS_MAX=48
+
 CHECKERS := $(sort $(wildcard rtl/chk/*.sv))
+HIST_CHECKERS := $(sort $(wildcard rtl/hist/chk/*.sv))
+HIST_MACROS := dv/macros/fakeregfile_128x64.sv
 COIN_CHECKERS := $(sort $(wildcard rtl/coin/chk/*.sv))
 COIN_MACROS := dv/macros/fakeregfile_128x64.sv
 MACROS := dv/macros/fakeram7_256x256.sv dv/macros/fakeram7_2048x39.sv dv/macros/fakeregfile_128x64.sv
@@ -32,13 +41,15 @@ TARGETS := $(BUILD)/targets
 .PHONY: test-coin test-coin-model test-coin-unit test-coin-top
 .PHONY: $(addprefix lint-,$(BUILDS)) lint-wrappers $(addprefix elab-,$(BUILDS))
 .PHONY: lint-coin $(addprefix lint-coin-,$(COIN_BUILDS)) $(addprefix elab-coin-,$(COIN_BUILDS))
+.PHONY: test-hist test-hist-model test-hist-unit test-hist-top model
+.PHONY: lint-hist $(addprefix lint-hist-,$(HIST_BUILDS)) $(addprefix elab-hist-,$(HIST_BUILDS))
 
 all: lint test elab
 
 # Lint every shipped build, and the layout wrappers at the builds they are laid out at
 WRAPPERS := $(basename $(notdir $(wildcard syn/pnr/thy_*_flat.sv)))
 
-lint: $(addprefix lint-,$(BUILDS)) lint-wrappers lint-coin
+lint: $(addprefix lint-,$(BUILDS)) lint-wrappers lint-coin lint-hist
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
@@ -65,8 +76,18 @@ $(addprefix lint-coin-,$(COIN_BUILDS)): lint-coin-%:
 	@slang --std=1800-2017 -q $(addprefix -D,$(COIN_DEFS_$*)) -f rtl/thy_coin.f $(COIN_CHECKERS) $(COIN_MACROS) --top thy_coin_top
 	@echo "lint: PASS thy_coin_top $*"
 
-# Elaborate every shipped build of both blocks in Yosys
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-coin-,$(COIN_BUILDS))
+# Lint every histogrammer build with its bound checkers
+lint-hist: $(addprefix lint-hist-,$(HIST_BUILDS))
+
+$(addprefix lint-hist-,$(HIST_BUILDS)): lint-hist-%:
+	@echo "lint: verilator thy_hist_top $*"
+	@verilator --lint-only -Wall lint/hist.vlt $(addprefix +define+,$(HIST_DEFS_$*)) -f rtl/thy_hist.f $(HIST_CHECKERS) $(HIST_MACROS) --top-module thy_hist_top
+	@echo "lint: slang thy_hist_top $*"
+	@slang --std=1800-2017 -q $(addprefix -D,$(HIST_DEFS_$*)) -f rtl/thy_hist.f $(HIST_CHECKERS) $(HIST_MACROS) --top thy_hist_top
+	@echo "lint: PASS thy_hist_top $*"
+
+# Elaborate every shipped build of the three blocks in Yosys
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-coin-,$(COIN_BUILDS)) $(addprefix elab-hist-,$(HIST_BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@syn/elab.sh "$(DEFS_$*)" $(BUILD)/elab/$*
@@ -74,10 +95,13 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 $(addprefix elab-coin-,$(COIN_BUILDS)): elab-coin-%:
 	@syn/elab.sh "$(COIN_DEFS_$*)" $(BUILD)/elab/coin_$* rtl/thy_coin.f thy_coin_top
 
-# Self-checking tests of both blocks, the engine's two target jobs run beside the regressions
+$(addprefix elab-hist-,$(HIST_BUILDS)): elab-hist-%:
+	@syn/elab.sh "$(HIST_DEFS_$*)" $(BUILD)/elab/hist_$* rtl/thy_hist.f thy_hist_top
+
+# Self-checking tests of the three blocks, the engine's two target jobs run beside the regressions
 test:
 	@$(MAKE) --no-print-directory -j4 test-model test-unit test-top test-accuracy test-poisson \
-	  test-coin-model test-coin-unit test-coin-top
+	  test-coin-model test-coin-unit test-coin-top test-hist-model test-hist-unit test-hist-top
 
 # Tests of one block alone
 test-engine:
@@ -85,6 +109,9 @@ test-engine:
 
 test-coin:
 	@$(MAKE) --no-print-directory -j3 test-coin-model test-coin-unit test-coin-top
+
+test-hist:
+	@$(MAKE) --no-print-directory -j3 test-hist-model test-hist-unit test-hist-top
 
 test-model:
 	@python3 dv/model/test_light.py
@@ -115,6 +142,21 @@ test-coin-unit:
 
 test-coin-top:
 	@python3 dv/coin/run_regression.py --out $(BUILD)/coin_regression --jobs 2
+
+test-hist-model:
+	@python3 dv/hist/model/test_model.py
+	@python3 dv/hist/check_regs_header.py
+
+test-hist-unit:
+	@bash dv/hist/unit/axi/run.sh --build-dir $(BUILD)/hist_axi_unit
+	@bash dv/hist/unit/rmw/run.sh --build-dir $(BUILD)/hist_rmw_unit
+
+test-hist-top:
+	@python3 dv/coin/run_regression.py --block hist --out $(BUILD)/hist_regression --jobs 2
+
+# Murphi models of the histogrammer's table protocol, outside CI
+model:
+	@MURPHI_BUILD=$(BUILD)/murphi bash formal/murphi/run.sh
 
 # Line and branch coverage with the test plan's cover points
 coverage:

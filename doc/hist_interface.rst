@@ -203,7 +203,7 @@ Offset      Name                     Access Fields and reset value
 0x110       ``CNT_SWAP_CANCELLED``   RO     pending swaps cancelled
 0x114       ``CNT_HELD_CYCLES``      RO     cycles with a swap pending
 0x118       ``CNT_PROTOCOL_ERRORS``  RO     responses with nothing outstanding
-0x11C       ``CNT_CLEAR_ERRORS``     RO     clear bursts with an error response
+0x11C       ``CNT_CLEAR_ERRORS``     RO     clears that ended with an error
 0x200       bank 0 frame counters    RO     see below
 0x280       bank 1 frame counters    RO     see below
 =========== ======================== ====== ====================================
@@ -213,12 +213,14 @@ A write of ``ANGLES`` of 0, or of ``RINGS`` above ``RINGS_MAX``, or of
 with ``pslverr``. The module and plane tables cannot be read back. The
 module table's staging registers read as written.
 
-The ``CTRL`` rules are these. A write that keeps ``ENABLE`` at 1 must keep
-``BANK``, ``PROMPT`` and ``DELAYED`` or it is refused. A write that sets
+The ``CTRL`` rules are these. A write that finds ``ENABLE`` at 1 must keep
+``BANK``, ``PROMPT`` and ``DELAYED`` or it is refused, so you disable the block
+with the same three bits. A write that sets
 ``ENABLE`` from 0 is refused unless the block is idle and every joint rule of
 the specification holds. ``SWAP`` requests a swap only in a write that finds
 ``ENABLE`` at 1 and keeps it at 1. In any other write a ``SWAP`` bit of 1 is
 counted as ignored. ``SNAPSHOT`` is taken in every write that is not refused.
+A refused write has no other effect.
 
 Frame counters
 ~~~~~~~~~~~~~~

@@ -123,7 +123,10 @@ CORDIC
 A CORDIC in vectoring mode finds the angle and length of the folded direction,
 and the same micro-rotations turn point 1 into the LOR's own frame. Every value
 is a signed 32-bit integer in units of 2**-16 mm (the 1/1024 mm value times 64)
-and ``z`` is a signed 28-bit angle in units of ``pi * 2**-27``. The direction
+and ``z`` is a signed 28-bit angle in units of ``pi * 2**-27``, kept modulo
+``2**28``. Near pi an intermediate ``z`` passes ``2**27`` and wraps, but the
+final one always lies in ``[-2**27, 2**27)``, so unbounded arithmetic gives the
+same result. The direction
 is first turned a quarter turn clockwise into the right half-plane:
 
 .. code-block:: text
@@ -165,7 +168,8 @@ Bins
 
 ``RADIAL_SCALE``, ``RING_SCALE``, ``TOF_SCALE`` and ``TOF_DT_SCALE`` are
 unsigned 24-bit values, ``RADIAL_CENTER`` and ``TOF_CENTER`` signed 16-bit
-values and ``Z_MIN`` a signed 22-bit value. The angle clamp covers the CORDIC's
+values and ``Z_MIN`` a signed 22-bit value. ``mid - shift`` needs 42 bits,
+because ``shift`` reaches ``2**39``. The angle clamp covers the CORDIC's
 residual error near 0 and pi, since the fold is exact. The ring and plane are
 computed only when both rings lie in ``[0, RINGS)``. A positive ``dt`` means
 that the photon at end 1 came first, so the annihilation point lies towards end
@@ -211,9 +215,10 @@ update hits an entry              add one to the lane's count
 update misses                     allocate the lowest free entry in state
                                   reading, its lane's count at one, and queue a
                                   read of its word
-miss with no free entry, or hit   the update waits at the FIFO head
-on a lane whose count is
-``LANE_COUNT_MAX``
+miss with no free entry, miss     the update waits at the FIFO head
+while the AXI master has no room
+for its read, or hit on a lane
+whose count is ``LANE_COUNT_MAX``
 R returns OKAY                    keep the word in the data RAM, state write
                                   queued
 write issue, first stage          take and clear the counts, read the data RAM,
@@ -238,6 +243,9 @@ and its bank's outstanding count until then, so a bank never closes, and is
 never cleared, while a write to it is outstanding. The write issue takes the first write
 queued entry at or after a round-robin pointer, which then moves past it. It
 waits while the AXI master has no room for the write.
+
+The AXI master's read queue holds a read of every entry, so within the block a
+miss never waits for room to queue its read.
 
 An update can meet another event on the same entry in the same cycle. Its
 increment then goes to the count that follows the event:
@@ -270,7 +278,8 @@ of 16-byte beats (256 bytes), from ``BANK_BASE`` upwards, with up to eight
 bursts outstanding. A bank is clean when every burst has had its B response
 and every response was OKAY. When any response is an error the bank goes back
 to dirty with its error flag set, after every response of the clear has
-returned. When both banks are clearing, bank 0 is cleared first.
+returned. The clear issues every burst of the bank even after an error. When
+both banks are clearing, bank 0 is cleared first.
 
 AXI4 does not interleave the W beats of two writes, so the write channel is
 shared by whole transactions, and W beats follow the order of their AW. A
@@ -414,3 +423,42 @@ Two identities hold in every cycle, for each bank:
 
 A record is binned, and counts in ``PROMPT`` or ``DELAYED`` by its kind, when
 its update leaves the FIFO into the table.
+
+Protocol models
+---------------
+
+The table's protocol is checked in Murphi at the smallest size at which
+requests collide: two entries, two banks of two words of two lanes, a bin
+maximum of two and a lane count maximum of two. ``make model`` runs both
+models (``formal/murphi``), which check that no word has two transactions
+outstanding, that memory plus the table's counts and unanswered writes equals
+the increments accepted less the lost and saturated ones, that a bank holds
+nothing once it is neither active nor draining, and that nothing deadlocks. The
+message model holds updates, AR, R, AW with its W beats and B as messages
+answered in any order across IDs, with the clear engine, the bank states and
+the swap. The pipeline model steps the table cycle by cycle with the meetings
+of the table above.
+
+The models found three faults in the rules as first written, and the rules
+above carry their fixes:
+
+* A write whose increments all saturated had a total of zero, so its bank's
+  outstanding count reached zero while the write was in flight. The bank could
+  close and be cleared, and the stale word then landed in the cleared bank.
+  Saturated increments are therefore counted at the B response.
+* A clear that sent its bank to dirty at its first error response left later
+  responses of the clear ID outstanding, and a new clear would count them.
+  The bank goes to dirty only after every response of the clear.
+* A base write taken while a clear ran made the bank dirty, a second clear was
+  taken, and the first clear's last response then marked the bank clean over
+  words that were never written. A running clear keeps the block from being
+  idle, so the write is refused.
+
+The model runs are cut to finish in five minutes each. Each model runs once
+with swaps and two records per frame, and once without swaps and with up to
+five (pipeline) or three (message) records per frame, so saturation and full
+lane counts are not combined with swaps. Neither model has reset, backpressure
+on the read channel, the write arbiter's share rule (either writer may go
+first), the counters or interrupts. The pipeline model has no clear engine and
+no bank error flags and takes every write at once, and the message model has
+no cycle timing. The update FIFO has one slot.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Coincidence processor regression runner."""
+"""Regression runner of the coincidence processor and the histogrammer."""
 
 import argparse
 import concurrent.futures
@@ -10,12 +10,23 @@ import time
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
-GENERATOR = REPO / "dv" / "coin" / "model" / "gen_tests.py"
-RUNNER = REPO / "dv" / "coin" / "tb" / "run_tests.py"
-LIST = REPO / "dv" / "coin" / "regression.txt"
-KNOWN = REPO / "dv" / "coin" / "known_failures.txt"
-BUILDS = ("default", "small", "odd", "large", "layout")
+BLOCK_BUILDS = {"coin": ("default", "small", "odd", "large", "layout"),
+                "hist": ("default", "small", "wide", "odd")}
 BUILD_ERROR = 3
+
+
+def select_block(block):
+    """Point the runner at the generator, testbench and lists of one block."""
+    global BLOCK, GENERATOR, RUNNER, LIST, KNOWN, BUILDS
+    BLOCK = block
+    GENERATOR = REPO / "dv" / block / "model" / "gen_tests.py"
+    RUNNER = REPO / "dv" / block / "tb" / "run_tests.py"
+    LIST = REPO / "dv" / block / "regression.txt"
+    KNOWN = REPO / "dv" / block / "known_failures.txt"
+    BUILDS = BLOCK_BUILDS[block]
+
+
+select_block("coin")
 
 RESULT = re.compile(r"^\[\d+/\d+\] (\S+): (PASS|FAIL)\b")
 SECONDS = re.compile(r"(?:cycles in|stopped after) ([\d.]+) s")
@@ -96,14 +107,18 @@ def simulate(folders, build, out, jobs, flags):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", type=Path, default=LIST, help="CASE BUILD lines")
-    parser.add_argument("--out", type=Path, default=REPO / "build" / "coin_regression",
-                        help="folder for the test folders and the builds")
+    parser.add_argument("--block", choices=sorted(BLOCK_BUILDS), default="coin",
+                        help="coincidence processor or histogrammer (default coin)")
+    parser.add_argument("--list", type=Path, help="CASE BUILD lines")
+    parser.add_argument("--out", type=Path, help="folder for the test folders and the builds")
     parser.add_argument("--jobs", type=int, default=1, help="generations and simulations at once")
     parser.add_argument("--only", action="append", default=[], metavar="TEXT",
                         help="keep the runs whose case contains TEXT or whose build is TEXT")
     parser.add_argument("--flags", default="", help="extra Verilator flags, space separated")
     args = parser.parse_args()
+    select_block(args.block)
+    args.list = args.list or LIST
+    args.out = args.out or REPO / "build" / f"{BLOCK}_regression"
 
     if not args.list.exists():
         sys.exit(f"{args.list} does not exist")
@@ -168,9 +183,9 @@ def main():
         print(f"{build:<8} {built:6.0f} s {generation:7.1f} s {simulation:7.1f} s")
     failed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) not in known]
     listed = [row for row in rows if row[4] != "PASS" and (row[1], row[0]) in known]
-    print(f"\ncoin-regression: took {time.time() - start:.0f} s, {len(listed)} of the failed runs listed "
-          f"as known failures")
-    print(f"coin-regression: {len(rows) - len(failed) - len(listed)} passed, "
+    print(f"\n{BLOCK}-regression: took {time.time() - start:.0f} s, {len(listed)} of the failed "
+          f"runs listed as known failures")
+    print(f"{BLOCK}-regression: {len(rows) - len(failed) - len(listed)} passed, "
           f"{len(failed) + len(listed)} failed", flush=True)
     for build, case, _, _, verdict in listed:
         print(f"  known {verdict} {case} {build}: {known[(case, build)]}")
