@@ -316,3 +316,77 @@ the latency bound. The product RTL passes every one of them.
      - ``CNT_MEMBERS`` counts the members of closed prompt groups, and the
        snapshot copies the open group's size.
      - ``snapshots``, identity assertions in ``thy_coin_ctrl_chk``
+
+Histogrammer
+------------
+
+The plan of the histogrammer was reviewed before its RTL was written, by a
+reviewer who had only the requirements, the plan and the coincidence record
+layout. Test names in this section are case files in ``dv/tests/cases/hist``
+run by ``make test`` (``test-hist-top``), and the table's unit testbench in
+``dv/hist/unit/rmw``. None of the cases has been run against a copy of the RTL
+with its fix taken out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 34 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - One record accepted into bank 0 and a ``frame`` pulse in the next cycle
+       closed bank 0 at once, because only the table was counted, so the
+       record's write landed after the host had read the frame.
+     - serious
+     - A per-bank outstanding count rises at acceptance, in the cycle the
+       record is taken, and falls when the record is rejected or its
+       increment is written, saturated or lost. A bank closes only at zero.
+     - ``swap_after_record`` (a swap and a cleared ``ENABLE`` in the cycle
+       after one record, the closed image compared)
+   * - A reset of the block alone cut a clear burst after 7 of its 16 W
+       beats, and the next burst's beats completed the old one in a memory
+       that was not reset.
+     - serious
+     - ``rst_n`` must reset the memory side of the link too. A response with
+       nothing outstanding is taken, dropped, counted and flagged.
+     - ``reset_mid`` (reset mid-traffic and mid-clear with the memory
+       reset, then clear and run), ``stray_response``
+   * - A pending swap followed by a cleared ``ENABLE`` held ``tready`` low,
+       and a later clear let the swap activate a bank while disabled.
+     - serious
+     - A bank becomes active only from clean while enabled. Requests while
+       disabled are ignored and counted, and clearing ``ENABLE`` cancels a
+       pending swap and releases ``tready``.
+     - ``pending_disable`` (pending swap then disable, clear, re-enable
+       each way, frame pulses while disabled)
+   * - A clean bank stayed clean after its base or the size changed, and
+       ``CLEAR`` ran before any alignment or overlap check.
+     - serious
+     - A base write makes its bank dirty and a size write both. ``CLEAR`` is
+       refused unless the bases and size are non-zero 4 KB multiples and the
+       banks do not overlap.
+     - ``base_dirty``, ``config_rules``
+   * - A transaction-fair write arbiter gave the table one write in 17 cycles
+       during a clear.
+     - serious
+     - A queued table write goes first, and a waiting clear gets one burst
+       after every eight table writes.
+     - ``target_random_clear`` (0.251 records per cycle with a clear running),
+       the share check of ``dv/hist/unit/axi``
+   * - Coordinates at 1/64 mm and 18 micro-rotations flipped more than 0.1 %
+       of the bins.
+     - minor
+     - Points at 1/1024 mm, a 32-bit CORDIC with six guard bits and 22
+       micro-rotations.
+     - ``accuracy`` (99.982 % of 100,000 records identical)
+   * - A one-cycle read-add-write of a RAM macro, and an R return and a write
+       back needing the one write port together.
+     - minor
+     - A two-stage write issue, and ``rready`` low in the write-back cycle.
+     - the meeting tests of ``dv/hist/unit/rmw``
+   * - Module enable bits in the unreset table RAM let a record naming an
+       unwritten module be binned from unknown contents.
+     - minor
+     - The 64 enable bits are flops cleared by reset.
+     - ``unwritten_modules`` (random initial state)

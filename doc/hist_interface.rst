@@ -257,10 +257,186 @@ A bank is ``BANK_SIZE`` bytes from ``BANK_BASE``. Bin ``(kind, tof, plane,
 angle, radial)`` is the ``BIN_W``-bit little-endian value at byte offset
 ``kind*KIND_STRIDE + tof*TOF_STRIDE + plane*PLANE_STRIDE + angle*ANGLE_STRIDE
 + radial*BIN_BYTES``. The strides are free, so you choose the order of the
-dimensions and any padding. A dense layout uses ``ANGLE_STRIDE =
-RADIAL*BIN_BYTES``, ``PLANE_STRIDE = ANGLES*ANGLE_STRIDE``, ``TOF_STRIDE =
-PLANES*PLANE_STRIDE`` and ``KIND_STRIDE = TOF_BINS*TOF_STRIDE``, where
-``PLANES`` is one more than the largest plane the plane table can give.
+dimensions and any padding. A dense layout is shown below.
+
+Configuring a scanner
+---------------------
+
+The histogrammer knows nothing of a scanner beyond its registers. You describe
+every module by a local frame in the module table, the crystal depth by the DOI
+scale, and the sinogram by its scales, plane table and strides. Lengths are in
+1/1024 mm and the vectors are Q1.14. ``K = 1.6467602`` is the gain of the
+22-stage CORDIC of the histogrammer specification, which the radial and TOF
+scales absorb. ``python3 dv/hist/model/scanner.py`` prints every value below
+for the default scanner.
+
+Module table
+~~~~~~~~~~~~
+
+Place each module's origin at the corner of its sensor face where ``POS_X`` and
+``POS_Y`` are 0. ``AXIS`` is the unit vector of the module's ``POS_X``
+direction in the transaxial plane, ``DEPTH`` the unit vector from the sensor
+face into the crystal, and ``AXIAL`` the axial coordinate of ``POS_Y`` = 0.
+Set ``Y_NEGATE`` when ``POS_Y`` runs against the scanner's axis. For a flat
+module at angle ``theta`` around the axis, with inscribed radius ``R``, crystal
+depth ``D`` and face width ``W`` (all in mm):
+
+================== =============================================================
+Register           Value
+================== =============================================================
+``ORIGIN_X``       ``round(1024 * ((R + D) * cos(theta) + W/2 * sin(theta)))``
+``ORIGIN_Y``       ``round(1024 * ((R + D) * sin(theta) - W/2 * cos(theta)))``
+``AXIS_X``         ``round(16384 * -sin(theta))``
+``AXIS_Y``         ``round(16384 * cos(theta))``
+``DEPTH_X``        ``round(16384 * -cos(theta))``
+``DEPTH_Y``        ``round(16384 * -sin(theta))``
+``AXIAL``          ``round(1024 * z0)``, where ``z0`` is the axial position of
+                   the module's ``POS_Y`` = 0 edge
+================== =============================================================
+
+Enable exactly the modules you wrote. A record that names a module whose enable
+bit is 0 is rejected, because the table RAM is not reset.
+
+DOI
+~~~
+
+The depth of a single is ``DOI_SCALE * DOI + DOI_OFFSET`` from the sensor face,
+with ``DOI`` in Q2.4 bins. For ``B`` bins over a crystal of ``D`` mm, and the
+depth taken at the middle of a bin:
+
+.. code-block:: text
+
+    DOI_SCALE  = round(1024 * D / B / 16)
+    DOI_OFFSET = round(1024 * D / B / 2)
+
+Scales
+~~~~~~
+
+Choose a radial bin of ``w`` mm, a ring pitch of ``p`` mm, a TOF bin of ``b``
+mm along the LOR and a TDC LSB of ``t`` ns, with ``c = 299.792458`` mm/ns.
+Each scale must fit 24 bits, so ``w`` and ``b`` must be at least 0.61 mm.
+
+================== ===========================================================
+Register           Value
+================== ===========================================================
+``RADIAL_SCALE``   ``round(2**24 / (K * w))``
+``RADIAL_CENTER``  ``RADIAL / 2``, for a field of view centred on the axis
+``RING_SCALE``     ``round(2**20 / p)``
+``Z_MIN``          ``round(1024 * z)``, where ``z`` is the axial edge of ring 0
+``TOF_SCALE``      ``round(2**24 / (K * b))``
+``TOF_CENTER``     ``TOF_BINS / 2``, rounded down
+``TOF_DT_SCALE``   ``round(16 * 2**16 * K * c * t / 2)``
+================== ===========================================================
+
+``ANGLES`` bins cover ``[0, pi)`` with no scale. A ``TOF_SCALE`` of 0 puts
+every record in TOF bin ``TOF_CENTER``, which you can use for a non-TOF
+sinogram.
+
+Plane table
+~~~~~~~~~~~
+
+Group ring differences into segments of ``S`` differences (the span, odd),
+with segment 0 holding ``-(S-1)/2`` to ``(S-1)/2`` and segment ``k``
+holding ``k*S - (S-1)/2`` to ``k*S + (S-1)/2`` and its negative, up to the
+largest ring difference you keep. Number the segments 0, +1, -1, +2, -2 and so
+on, and let ``start`` be the first plane of a segment and ``d0`` the least
+``|d|`` in it. A segment holds ``2*RINGS - 1 - 2*d0`` planes, and every
+difference ``d`` of it gets the entry:
+
+.. code-block:: text
+
+    entry       = d + RINGS_MAX - 1
+    PLANE_DATA  = (start - d0) & 0xFFFF | 1 << 31
+
+Leave the entries of the differences you drop invalid, so that their records
+are rejected (``PLANE``). ``PLANES`` is the sum of the segment sizes.
+
+Strides
+~~~~~~~
+
+A dense layout of ``KINDS`` kinds (1 when delayed records are not kept, with
+``KIND_STRIDE`` 0) uses:
+
+.. code-block:: text
+
+    ANGLE_STRIDE = RADIAL * BIN_BYTES
+    PLANE_STRIDE = ANGLES * ANGLE_STRIDE
+    TOF_STRIDE   = PLANES * PLANE_STRIDE
+    KIND_STRIDE  = TOF_BINS * TOF_STRIDE
+    BANK_SIZE    = KINDS * KIND_STRIDE rounded up to 4,096 bytes
+
+Default scanner
+~~~~~~~~~~~~~~~
+
+The default scanner has two rings of 24 modules of 51.2 x 51.2 x 15 mm LYSO
+at an inscribed radius of 194.4 mm, read out as the Thyone-PET positioning
+engine does, with DOI in four bins and bin 0 at the sensor face. Module
+``m = 24*r + j`` is at ``theta = 2*pi*j/24`` in ring ``r``. Its sensor face is
+at 209.4 mm from the axis. The time LSB is 2.604 ns / 128 (20.3 ps).
+
+================== =================== =========================================
+Register           Value               Meaning
+================== =================== =========================================
+``DOI_SCALE``      240                 3.75 mm per DOI bin
+``DOI_OFFSET``     1,920               bin centres at 1.875 mm and on
+``ANGLES``         384                 pi/384 per angle bin
+``RADIAL``         192                 2.0 mm bins, plus and minus 192 mm
+``RADIAL_SCALE``   5,094,007
+``RADIAL_CENTER``  96
+``RINGS``          32                  3.2 mm rings
+``Z_MIN``          -52,429             -51.2 mm
+``RING_SCALE``     327,680
+``TOF_BINS``       17                  24.4 mm bins (8 LSB), plus and minus
+                                       207 mm
+``TOF_SCALE``      417,617
+``TOF_CENTER``     8
+``TOF_DT_SCALE``   5,265,650
+``ANGLE_STRIDE``   384                 at ``BIN_W`` 16
+``PLANE_STRIDE``   147,456
+``TOF_STRIDE``     103,661,568         703 planes of span 3, every ring
+                                       difference up to 31
+``KIND_STRIDE``    1,762,246,656
+``BANK_SIZE``      3,524,493,312       3.3 GiB per bank, prompt and delayed
+================== =================== =========================================
+
+The module table of ring 0 is below. Ring 1 has the same entries with
+``AXIAL`` 0, and ring 0 has ``AXIAL`` -52,429 (-51.2 mm). ``Y_NEGATE`` is 0
+for every module. The origins are signed values in 1/1024 mm, and ``AXIS`` and
+``DEPTH`` hold the Y component in bits 31:16 and the X component in bits 15:0.
+
+====== ============ ============ ============== ==============
+Module ``ORIGIN_X`` ``ORIGIN_Y`` ``AXIS``       ``DEPTH``
+====== ============ ============ ============== ==============
+0      214,426      -26,214      0x40000000     0x0000C000
+1      213,904      30,176       0x3DD2EF70     0xEF70C22E
+2      198,805      84,510       0x376DE000     0xE000C893
+3      170,158      133,085      0x2D41D2BF     0xD2BFD2BF
+4      129,915      172,591      0x2000C893     0xC893E000
+5      80,819       200,334      0x1090C22E     0xC22EEF70
+6      26,214       214,426      0x0000C000     0xC0000000
+7      -30,176      213,904      0xEF70C22E     0xC22E1090
+8      -84,510      198,805      0xE000C893     0xC8932000
+9      -133,085     170,158      0xD2BFD2BF     0xD2BF2D41
+10     -172,591     129,915      0xC893E000     0xE000376D
+11     -200,334     80,819       0xC22EEF70     0xEF703DD2
+12     -214,426     26,214       0xC0000000     0x00004000
+13     -213,904     -30,176      0xC22E1090     0x10903DD2
+14     -198,805     -84,510      0xC8932000     0x2000376D
+15     -170,158     -133,085     0xD2BF2D41     0x2D412D41
+16     -129,915     -172,591     0xE000376D     0x376D2000
+17     -80,819      -200,334     0xEF703DD2     0x3DD21090
+18     -26,214      -214,426     0x00004000     0x40000000
+19     30,176       -213,904     0x10903DD2     0x3DD2EF70
+20     84,510       -198,805     0x2000376D     0x376DE000
+21     133,085      -170,158     0x2D412D41     0x2D41D2BF
+22     172,591      -129,915     0x376D2000     0x2000C893
+23     200,334      -80,819      0x3DD21090     0x1090C22E
+====== ============ ============ ============== ==============
+
+Against a double-precision computation of the same LORs from the same
+register values, 99.98 % of 100,000 records of a 100 mm cylinder get the same
+angle, radial, plane and TOF bins, and none differs by more than one bin
+(``make test``, case ``accuracy``).
 
 Requests that meet
 ------------------
