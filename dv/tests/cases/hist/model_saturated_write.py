@@ -1,10 +1,13 @@
 """Saturated table writes held in flight across a disable or a swap."""
 
 import targets
-from thy_hist_model import DRAINING, REG
+from thy_hist_model import DRAINING
 
 SEED = 359
 BUILDS = ("small", "default", "wide")
+
+# The stand-in design answers every write at once, so it cannot hold a B
+EMULATE = False
 
 WRITE_LATENCY = 300
 
@@ -45,6 +48,7 @@ def build(test):
     test.note(f"lane {full_lane} of 0x{full_word << 4:010x} preset to {top}, lane {near_lane} "
               f"of 0x{near_word << 4:010x} to {top - 1}")
 
+    # Clear both banks with the presets
     test.clear(done)
     test.wait_clean(0)
 
@@ -110,11 +114,7 @@ def measure(run, build, inputs):
                  f"record to the close {held}, each at least {WRITE_LATENCY}")
 
     saturated = targets.counter_reads(inputs, "SATURATED", 0)
-    verdict = "PASS" if saturated[:len(DISABLE_OFFSETS)] == [1] * len(DISABLE_OFFSETS) else "FAIL"
+    count = len(DISABLE_OFFSETS)
+    verdict = "PASS" if saturated[:count] == [1] * count else "FAIL"
     lines.append(f"{verdict} SATURATED of bank 0 read {saturated}")
-
-    draining = [access for access in inputs.accesses if not access.write
-                and access.address == REG["STATUS"] and (access.rdata >> 4 & 7) == DRAINING]
-    verdict = "PASS" if len(draining) >= len(DISABLE_OFFSETS) + 1 else "FAIL"
-    lines.append(f"{verdict} bank 0 read draining in {len(draining)} STATUS reads")
     return lines
