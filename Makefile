@@ -169,6 +169,7 @@ formal:
 # Planted faults against their tests
 mutants:
 	@python3 dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --out $(BUILD)/mutants --jobs $(JOBS)
+	@python3 dv/mutants/run_mutants.py --table dv/mutants/hist_mutants.tsv --out $(BUILD)/mutants_hist --jobs $(JOBS)
 
 # Synthesize the default build of each block and time it at both corners, outside CI
 FLOW_HOME ?= /opt/orfs/flow

@@ -7,7 +7,7 @@ import subprocess
 import sys
 from pathlib import Path
 
-from run_mutants import locate
+from run_mutants import locate, read_rows, sibling_tables
 
 # Fixed operator list: (name, kind, pattern, replacement)
 OPERATORS = [
@@ -91,8 +91,13 @@ def main():
             sys.exit(f"draw: {ident} is gone from {name}, remove it from {table} first")
         taken.add((name, str(found)))
 
-    # Number new rows past the largest id, so a removed row's id is never reused
-    next_id = max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0) + 1
+    # Number new rows past the largest id of every table beside this one, so ids never collide
+    # and a removed row's id is never reused
+    idents = [row.split("\t")[0] for row in rows[1:]]
+    for other in sibling_tables(table):
+        if other.resolve() != table.resolve():
+            idents += [fields[0] for fields in read_rows(other, 9)]
+    next_id = max((int(ident[1:]) for ident in idents), default=0) + 1
 
     # Collect candidates per kind
     pools = {"control": [], "data": []}

@@ -17,6 +17,8 @@ TIMEOUT = 124
 DEFAULT_PARAMS = "8,32,7,4"
 TEST_NAME = re.compile(r"^top:(\w+)(?:@(\d+,\d+,\d+,\d+))?(?:\*(\d+))?$")
 COIN_NAME = re.compile(r"^coin:(\w+)@(default|small|odd|large)$")
+HIST_NAME = re.compile(r"^hist:(\w+)@(default|small|wide|odd)$")
+HIST_UNIT_NAME = re.compile(r"^hist_(axi|rmw)_unit(?:@(default|small|small32|wide|odd))?$")
 
 
 def parse_test(test):
@@ -36,10 +38,21 @@ def parse_coin(test):
     return match.groups()
 
 
+def parse_hist(test):
+    """Return (case, build) of a histogrammer test name."""
+    match = HIST_NAME.match(test)
+    if not match:
+        raise SystemExit(f"mutants: unknown test {test}")
+    return match.groups()
+
+
 def case_folder(test, cases):
     if test.startswith("coin:"):
         case, build = parse_coin(test)
         return cases / "coin" / f"{case}.{build}"
+    if test.startswith("hist:"):
+        case, build = parse_hist(test)
+        return cases / "hist" / f"{case}.{build}"
     case, params, _ = parse_test(test)
     return cases / (case if params == DEFAULT_PARAMS else f"{case}.{params.replace(',', '_')}")
 
@@ -57,6 +70,11 @@ def read_rows(path, columns):
             raise SystemExit(f"{path}:{number}: expected {columns} tab-separated fields")
         rows.append(fields)
     return rows
+
+
+def sibling_tables(table):
+    """Return every planted-fault table in the folder of ``table``, which share one id space."""
+    return sorted(set(table.parent.glob("*mutants.tsv")) | {table})
 
 
 def locate(path, number, old):
@@ -95,11 +113,22 @@ def run_test(test, rtl_dir, out, cases, log):
                    "--scale", "1", "--build-dir", str(out / "knn")]
         return run_logged(command, env, log)
 
-    # Play a coincidence processor case at its build
-    if test.startswith("coin:"):
-        _, build = parse_coin(test)
-        command = [sys.executable, str(ROOT / "dv/coin/tb/run_tests.py"), "--defs", build, "--quick",
-                   "--build", str(out / "coin_tb"), "--out", str(out / "coin_tests"),
+    # Run a histogrammer unit testbench at one build, small unless the name gives one
+    unit = HIST_UNIT_NAME.match(test)
+    if unit:
+        block, build = unit.groups()
+        command = ["bash", str(ROOT / f"dv/hist/unit/{block}/run.sh"), "--rtl", str(rtl_dir / "hist"),
+                   "--build", build or "small", "--build-dir", str(out / f"hist_{block}")]
+        log.write(f"mutants: {test}\n")
+        log.flush()
+        return run_logged(command, env, log)
+
+    # Play a coincidence processor or histogrammer case at its build
+    if test.startswith(("coin:", "hist:")):
+        block = test.split(":", 1)[0]
+        _, build = parse_coin(test) if block == "coin" else parse_hist(test)
+        command = [sys.executable, str(ROOT / f"dv/{block}/tb/run_tests.py"), "--defs", build, "--quick",
+                   "--build", str(out / f"{block}_tb"), "--out", str(out / f"{block}_tests"),
                    str(case_folder(test, cases))]
         log.write(f"mutants: {test}\n")
         log.flush()
@@ -192,6 +221,8 @@ def run_baseline(test, out_root):
     """Run a drawn or catcher test on the product RTL, where it must pass."""
     work = out_root / "baseline"
     name = test.split(":", 1)[-1].replace("@", ".").replace(",", "_").replace("*", ".x")
+    if test.startswith("hist:"):
+        name = "hist_" + name
     work.mkdir(parents=True, exist_ok=True)
     start = time.time()
     with open(work / f"{name}.log", "w") as log:
@@ -216,11 +247,20 @@ def main():
     catchers = {ident: test for ident, test, _ in read_rows(table.with_name("catchers.tsv"), 3)}
     proofs = {path.stem: path.resolve() for path in sorted(table.with_name("eqy").glob("*.eqy"))}
     known = {row[0] for row in rows}
+    everywhere = set(known)
+    for other in sibling_tables(table):
+        if other.resolve() != table.resolve():
+            everywhere |= {row[0] for row in read_rows(other, 9)}
     for ident in sorted(set(waived) | set(catchers) | set(proofs)):
-        if ident not in known:
-            raise SystemExit(f"mutants: {ident} is resolved but not in {table}")
+        if ident not in everywhere:
+            raise SystemExit(f"mutants: {ident} is resolved but in no table beside {table}")
     for ident in sorted((set(waived) & set(catchers)) | (set(waived) & set(proofs)) | (set(catchers) & set(proofs))):
         raise SystemExit(f"mutants: {ident} is resolved more than once")
+
+    # Keep the resolutions of this table, because the files serve every table beside it
+    waived = {ident: reason for ident, reason in waived.items() if ident in known}
+    catchers = {ident: test for ident, test in catchers.items() if ident in known}
+    proofs = {ident: path for ident, path in proofs.items() if ident in known}
 
     # Find each row's line by its text and report moved and gone rows
     located = {}
@@ -252,9 +292,15 @@ def main():
     out_root = Path(args.out).resolve()
     out_root.mkdir(parents=True, exist_ok=True)
 
-    # Generate each top-level case once per parameter set
     cases = out_root / "cases"
     wanted = {row[8] for row in rows} | {catchers[row[0]] for row in rows if row[0] in catchers}
+
+    # Refuse a test name that no runner takes before anything is generated
+    for test in sorted(wanted):
+        if not (test.startswith(("top:", "coin:", "hist:")) or test == "knn_unit" or HIST_UNIT_NAME.match(test)):
+            raise SystemExit(f"mutants: unknown test {test}")
+
+    # Generate each case once per parameter set or build
     folders = {}
     for test in sorted(test for test in wanted if test.startswith("top:")):
         folder = case_folder(test, cases)
@@ -268,6 +314,12 @@ def main():
         case, build = parse_coin(test)
         print(f"mutants: generating {case} at the {build} coincidence build", flush=True)
         subprocess.run([sys.executable, str(ROOT / "dv/coin/model/gen_tests.py"), case, "--build", build,
+                        "--out", str(case_folder(test, cases))], cwd=ROOT, check=True,
+                       stdout=subprocess.DEVNULL)
+    for test in sorted(test for test in wanted if test.startswith("hist:")):
+        case, build = parse_hist(test)
+        print(f"mutants: generating {case} at the {build} histogrammer build", flush=True)
+        subprocess.run([sys.executable, str(ROOT / "dv/hist/model/gen_tests.py"), case, "--build", build,
                         "--out", str(case_folder(test, cases))], cwd=ROOT, check=True,
                        stdout=subprocess.DEVNULL)
     # A kill counts only when the same test passes on the product RTL
