@@ -23,7 +23,7 @@ Unit               Contents                              Cycles
                    plane table
 ``thy_hist_addr``  stride products, range check, word    5, then the FIFO
                    and lane, 64-entry update FIFO
-``thy_hist_rmw``   pending table, write issue, data RAM  see below
+``thy_hist_rmw``   pending table, write issue, data RAM  1 for the lookup
 ``thy_hist_clear`` bank clear bursts                     
 ``thy_hist_axi``   AR queue, write arbiter, W order,     
                    response routing
@@ -73,6 +73,24 @@ their strides, joins the halves, adds the terms in two levels, compares the
 50-bit offset with ``BANK_SIZE`` and adds the bank base. Binned records enter
 the FIFO, a ``thy_hist_fifo`` of 64 entries. Rejected records are counted by
 cause at the same point and return their credit.
+
+Pending table
+-------------
+
+``thy_hist_rmw`` keeps each entry's tag, bank bit, state, lane counts, a
+running sum of the counts and the kept and saturated totals of its outstanding
+write in flops, and the words read from memory in a ``thy_hist_ram_1r1w`` of
+``PENDING`` words of 128 bits. The lookup compares the FIFO head with every
+busy entry's registered tag, picks the lowest free entry with a prefix OR of
+logarithmic depth, and updates the table at the end of the cycle, so the next
+update sees the allocation without a bypass. A miss pushes its read in the
+next cycle. The write issue picks the first write-queued entry at or after a
+round-robin pointer with the same prefix OR, takes its counts and reads the
+data RAM in its first stage, and adds, saturates, writes back and pushes the
+write in its second. The second stage's flag is a flop and drives
+``m_axi_rready`` low in the write-back cycle, so the ready has no path from an
+input. The running sum of the counts gives the lost amount of an error without
+an add across the lanes.
 
 Memory port
 -----------

@@ -57,6 +57,12 @@ is pending (see below), and while the pipelines hold as many records as the
 update FIFO has free slots. It is high in every other cycle, and while
 ``ENABLE`` is 0 it does not wait for credits.
 
+A record taken in cycle ``c`` reaches the input of the update FIFO in cycle
+``c + 39``, where a rejected record is counted, and with the FIFO empty it
+meets the table's lookup in cycle ``c + 40``. A miss queues its read in the
+next cycle, so with an idle read channel its AR is offered a few cycles later.
+The pipelines never stall, so these cycles hold for every record.
+
 Rejects
 ~~~~~~~
 
