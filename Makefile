@@ -145,7 +145,7 @@ test-coin-top:
 
 test-hist-model:
 	@python3 dv/hist/model/test_model.py
-	@python3 dv/hist/check_regs_header.py
+	@python3 dv/coin/check_regs_header.py --block hist
 
 test-hist-unit:
 	@bash dv/hist/unit/axi/run.sh --build-dir $(BUILD)/hist_axi_unit
