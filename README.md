@@ -1,12 +1,14 @@
 # Thyone-PET
 
-This repository holds two blocks of a module ASIC for a time-of-flight PET
+This repository holds three blocks of a module ASIC for a time-of-flight PET
 scanner, each usable alone. The positioning and timing engine (`thy_top`)
-turns the events of one detector module into singles, and the coincidence
+turns the events of one detector module into singles, the coincidence
 processor (`thy_coin_top`) merges the singles of up to 64 modules in time
-order and forms prompt and delayed coincidences. Both are SystemVerilog RTL
-for ASAP7 at 384 MHz, with their own file lists, packages, testbenches and
-reference models, and neither needs the other's files to build.
+order and forms prompt and delayed coincidences, and the list-mode sinogram
+histogrammer (`thy_hist_top`) bins coincidence records into a time-of-flight
+sinogram in external memory, with two banks and a hitless swap. All three are
+SystemVerilog RTL for ASAP7 at 384 MHz, with their own file lists, packages,
+testbenches and reference models, and none needs another's files to build.
 
 ## Positioning and timing engine
 
@@ -95,7 +97,7 @@ otherwise, by the make target named in the row.
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 7 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_ingest`, `thy_norm`, `thy_time`). `thy_ref` has no passing run (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | the last rehearsal (at the commit that gave every runner its closing line) ran beside a layout, a formal run and test and planted-fault runs, and took 105 min 45 s. Lint and elab of both blocks, `make test` (nine runners: 66 of 66 engine runs, 142 of 143 coincidence processor runs with the then listed known failure, the model self-checks and both unit testbenches), coverage of both blocks at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points, and the 10 proofs of that commit passed. Of the 60 planted faults 59 were judged as before, but the M20 equivalence proof reached its 900 s limit under that load, so that run failed. M20 alone then proved in 489 s. The later commits were checked alone: `make test-coin` (207 of 207 runs), `make formal` (12 proof files and both twins), coverage of the coincidence processor (unchanged figures) and its 30 planted faults (26 killed, 4 caught) | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | the last rehearsal, at the commit that added the three cases from the protocol models' counterexamples, ran beside a layout and planted-fault runs and passed in 92 min 14 s: lint and elab of the three blocks (about 10 min), `make test` (about 21 min, 14 runner lines, 1,058 runs passed and none failed, among them 66 engine runs, 209 coincidence processor runs and 100 histogrammer runs with both of its unit testbenches), coverage of the engine and the coincidence processor at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points and the 12 proof files with their twins (about 10 min together), and the 60 planted faults of `mutants.tsv` (49 killed, 6 caught, 4 proved, 1 waived, about 51 min). The later commits were checked alone: the histogrammer's 20 regression runs of the five catcher cases pass, its 30 planted faults give 22 killed, 7 caught and 1 waived (1,474 s beside other runs), the changed runner judges M01, M02, M09, M37 and M50 of `mutants.tsv` as before, and the merged header check gives the same checks and counts for both companion blocks | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
@@ -151,7 +153,7 @@ negative slack 0 in every run that passes.
 | `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | pass (fourth run, hold repair after global routing to 25 ps) |
 | `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | pass |
 | `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | pass |
-| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed: no run finished. The best, the fourth, passed clock-tree synthesis and reached WC setup +192 ps and BC hold -5.4 ps on 3 outputs after global routing |
+| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed: no run finished. The fourth passed clock-tree synthesis and reached WC setup +192 ps and BC hold -5.4 ps on 3 outputs after global routing. The seventh, alone on the machine with the same settings, reached WC setup +211.4 / hold +1.1 ps and BC setup +658.0 / hold -39.1 ps (TNS -390.2) on 17 macro write-data pins after global routing, with every output at +4.4 ps or more, and was in its first detailed-routing pass (13.9 GB) when the session ended |
 
 The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
 5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
@@ -198,7 +200,7 @@ and the coincidence processor's (about 18 GB) could not share the machine.
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `thy_ref` layout does not pass | Six runs were made and none passed. The first two failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing), and a third, on the default floorplan, stopped in detailed placement. The best is the fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps: it passed clock-tree synthesis and reached setup +192 ps and hold -5.4 ps on 3 outputs after global routing, and it did not finish detailed routing. A hold repair to 25 ps after global routing did not converge, and the sixth run was stopped for memory (see the layout section). No further attempt is planned. |
+| `thy_ref` layout does not pass | Seven runs were made and none passed. The first two failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing), and a third, on the default floorplan, stopped in detailed placement. The best is the fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps: it passed clock-tree synthesis and reached setup +192 ps and hold -5.4 ps on 3 outputs after global routing, and it did not finish detailed routing. A hold repair to 25 ps after global routing did not converge, and the sixth run was stopped for memory (see the layout section). The seventh ran alone with the fourth's settings (global routing 2 h 11 min, 3.1 GB). Global routing took about 100 ps of hold slack from the outputs, and its repair (2,054 buffers) brought every output back to +4.4 ps or more, but 17 macro write-data pins of two tiles in bank 0 then missed BC hold by up to 39.1 ps, probably behind a long clock leaf wire to one tile. Its detailed routing held 13.9 GB and was in its first pass (2,012 violations at 10 %) when the session ended. A hold margin on the outputs during the repair after clock-tree synthesis was tried in that run and inserted nothing, because every output had +79 ps or more there, so it was taken out again. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 168,566 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
 | Synthesis takes about 20 to 30 minutes | With `-noabc` the final mapping receives the raw gates of the whole block (26 minutes on a machine shared with two layouts). `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
@@ -297,16 +299,16 @@ otherwise, by the make target named in the row.
 | Merge rate with every stream holding singles | at least 0.95 singles per cycle over 10,000 singles | 1.0000 singles per cycle over 10,400 singles | `make test` (`target_merge_rate`) |
 | 48 streams of 1.2 million Poisson singles per second, delivered 0.5 to 5 us after their time | no single late or lost, every record and counter equal to the model | 20,924 singles, none late or lost, 8,205 records (5,005 prompt, 3,200 delayed) and every counter equal to the model | `make test` (`target_poisson`) |
 | Record latency bound (`C0 + LAT_FIXED + S + 2*Q + O`, `LAT_FIXED` = 132 cycles) | every record with the sink ready | all 8,205 records of the Poisson run within it, worst margin 17 cycles, and the bound checker quiet on every group of the regression | `make test` (`target_poisson`) |
-| Regression | every run passes | 207 of 207 runs over the five builds pass, 47 of them at the layout build | `make test` (`test-coin-top`) |
+| Regression | every run passes | 209 of 209 runs over the five builds pass, 47 of them at the layout build | `make test` (`test-coin-top`) |
 | Merge tree unit testbench | passes | passes at 2, 3, 5, 13, 33, 48 and 64 streams, 1.000 keys per cycle | `make test` (`test-coin-unit`) |
 | Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at all five builds | `make lint`, `make elab` |
 | Line and branch coverage of the RTL over the top-level tests | 90 % each, every cover point hit | 100.00 % lines (786 of 786), 100.00 % branches (505 of 505), 64 of 64 cover points hit, 3 exclusions | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 7 proof files, every one unbounded, the opener FIFO among them at `OPENER_DEPTH` 16, and their assertions quiet in Verilator over 200,000 random cycles | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test, none waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +16.6 ps, on the APB read from `paddr` to `prdata`. The worst register-to-register path has +411.0 ps, and the fast corner +532.4 ps | `make synth` (`synth-coin`) |
-| Cells after synthesis, report total | | 323,258 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +340.6 ps, TNS 0, from `WINDOW` through the opener rule to `pslverr`. The APB read word and address decode are registered in the setup cycle, so `prdata` comes from a flop (+1,665.4 ps) and `paddr` reaches no output. The worst register-to-register path has +351.1 ps, and the fast corner +847.8 ps. Before the read was registered the worst path was the read from `paddr` to `prdata` at +16.6 ps | `make synth` (`synth-coin`) |
+| Cells after synthesis, report total | | 322,063 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
 | Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | missed, no verdict after three runs. Best, the third run on the committed RTL: 65,285 cells after synthesis and 75,251 instances after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +11.7 / hold +59.5 ps and BC setup +459.0 / hold +5.0 ps, TNS 0. Detailed routing held 20 GB on three threads and went from 16,426 violations after its first pass (54 min) to 2,359 after its second (47 min), and was ended in its third pass when the session closed | `make pnr` (`pnr-coin_layout`) |
-| Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the committed RTL: 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in about 17 min to build and run. This run used the testbench before its APB driver took a `pprot` and a reset mode per access, which leaves every existing case's stimulus the same | `make gls` (`gls-coin`) |
+| Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the RTL before the APB read was registered (not run again since): 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in about 17 min to build and run. This run used the testbench before its APB driver took a `pprot` and a reset mode per access, which leaves every existing case's stimulus the same | `make gls` (`gls-coin`) |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the 51 (48 `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr`) known at every clock edge, edges 1 to 8 in reset and 9 to 24 after it, on the same netlist | `make gls` (`gls-coin`) |
 
 The coverage run plays 25 of the cases at the default build and the same 25 at
@@ -344,18 +346,18 @@ delayed unit free in every cycle, which can only add behaviour. Each property
 is also a concurrent assertion in `formal/thy_coin_prop_tb.sv`, which
 Verilator runs for 200,000 cycles of random stimulus at `OPENER_DEPTH` 16.
 
-`make synth-coin` gives 323,258 cells, 48,647 of them flip-flops, and 24
+`make synth-coin` gives 322,063 cells, 48,682 of them flip-flops, and 24
 `fakeregfile_128x64` macros. The port unit and the store are the largest
 parts, at an estimated 66,000 and 55,000 cells. The worst path at the slow
-corner is the APB read from `paddr` to `prdata` (+16.6 ps), and the worst
-register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
+corner runs from `WINDOW` through the opener rule check to `pslverr`
+(+340.6 ps), and the worst register-to-register path has +351.1 ps. Synthesis
+takes about 40 minutes.
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
 | The layout is missed | No legal build with four streams comes under 40,000 cells, because about 10,000 flip-flops (counters, group buffers, port buffers, the output FIFO and the opener FIFO) do not shrink with the stream count, so the block is laid out whole at the layout build (65,285 cells). Three runs reached detailed routing, and none finished it. The first two, on the RTL before the port buffers were narrowed, were stopped by a memory guard beside another layout and by the end of a session. The third ran alone on the committed RTL with global routing at WC setup +11.7 / hold +59.5 ps and BC setup +459.0 / hold +5.0 ps, and its detailed routing needed 20 GB on three threads and more than 100 minutes for two of its passes (16,426 and then 2,359 violations), so it was ended in the third pass with the session. Clock-tree synthesis adds about 6,500 hold buffers on the input paths, because the clock reaches the registers 380 to 430 ps after the edge while the ports are referenced to 0 ps. A port latency as for `thy_ref`, fewer flip-flops at the layout build, or a lower placement density to ease detailed routing are the next steps. |
-| The APB read path has a thin margin after synthesis | The read from `paddr` to `prdata` is combinational, because APB reads complete without wait states, and has +16.6 ps at the slow corner. Most of its delay is a chain of buffers on `paddr[2]`, which layout would normally replace by a tree, but the default build has not been laid out. Selecting the snapshot and table words in the APB setup phase would shorten it. |
 | The proofs cover small sizes and chosen configurations | The opener FIFO is proved at `OPENER_DEPTH` 16, the least of the specification's range of 16 to 64, and at 6 and 8 below it. Depths 17 to 64 are not proved. Each proof takes the largest `DELAY` the rules accept for its `WINDOW` (eight pairs in all). Times are small values widened to 40 bits (5 to 7 bits at depth 16), so times `2**39` apart are not covered. The depth-16 proofs cut state by cell name, so a Yosys that named those cells otherwise would leave them slower, not unsound, and the Verilator twins run at depth 16 only. Reloads, odd stream counts and trees past four streams are not proved. The proofs also rely on helper invariants that they assert. |
 | The long-stall case sends valid singles only for the first `2**19` LSB of its stall | A single stored during a stall can leave the store whenever no record is waiting, so which singles a full region drops depends on internal buffering that the specification does not state. For the rest of the stall (past `2**20` LSB in all) the sources send singles that the checks discard, and every take cycle is still checked, so a port that held a source would fail the case. For the same reason no case fills every region at once with the sink stalled (`regions_full` fills all but one). |
 | The latency bound is checked in two forms | The port form, with the counts read from the ports near the group, is checked on every record whose sink was ready from `C0` on and whose group the merge keeps pace with, which is stricter than the specification states. The model decides pace by running the merged stream on the time axis (one cycle per single, per `ALL_PAIRS` pair and per stall cycle) with one cycle of tolerance, which is its own reading of "within the merge rate". Any other record must meet the general bound, `C0 + LAT_FIXED` plus all the work that can fall between `C0` and its leaving cycle, which is looser (least margin 468 cycles), and such records are left out of the worst margin. In the regression 121 records, all in `meet_snapshot_all_pairs` at the large build, fall back to it. |
@@ -365,24 +367,152 @@ register-to-register path has +411.0 ps. Synthesis takes about 40 minutes.
 | The gate-level smoke test runs without the bound checkers | The checkers bind to RTL signals that the netlist does not keep. |
 | Two checker binds reach into unit internals | The flow and latency checkers read the store's write pointer, the delayed unit's close count and the pair units' busy flags, which no interface carries, so renaming those signals breaks the binds. |
 
+## List-mode sinogram histogrammer
+
+The histogrammer takes the coincidence processor's records, one 256-bit
+AXI4-Stream beat per record, works out each record's line of response from its
+two singles' module, position and DOI, and adds one count to the matching bin
+of a 3-D time-of-flight sinogram. The sinogram lives in external memory, which
+the block reads and writes through an AXI4 master with a read-modify-write
+pending table. Two banks in that memory take turns: one counts the current
+frame while the host reads the other and clears it, and a swap between them
+loses and double-counts no record. Control, geometry, status and counters are
+on APB, and a `frame` input requests a swap.
+
+```
+ s_axis ─> thy_hist_in ─> thy_hist_geom ─> thy_hist_lor ─> thy_hist_addr ─FIFO─> thy_hist_rmw <──> thy_hist_axi <──> m_axi
+           decode, kind    module table     fold, CORDIC    strides, bank        pending table      AR queue
+           bank tag        two copies       angle, radial   range check          combining          table-first arbiter
+           credits         scanner points   rings, plane    word and lane        data RAM           W in AW order
+                                            TOF             update FIFO          saturation         responses by ID
+ apb, frame, irq <──> thy_hist_ctrl  registers, bank states, swap, counters <──> thy_hist_clear (bank clear bursts) ─> thy_hist_axi
+```
+
+### Features
+
+- Records decoded at the port, prompt and delayed records each enabled by a
+  register, equal and disabled modules rejected, the bank tag taken in the
+  cycle a record is taken, and credits that keep the pipelines free of any
+  ready signal.
+- A module table in two `fakeregfile_128x64` copies (one per side) with the
+  module enable bits in flops, both singles placed at 1/1024 mm in scanner
+  coordinates, an exact fold, a 22-stage CORDIC for the angle, LOR length,
+  radial offset and position along the LOR, a plane table indexed by ring
+  difference, and TOF bins from the midpoint moved by the time difference.
+- Byte offsets from four stride registers, checked against `BANK_SIZE`, and a
+  64-entry update FIFO.
+- A pending table of `PENDING` entries that combines updates of one word,
+  keeps at most one transaction per word outstanding, issues writes in two
+  stages around a one-write-port data RAM, saturates at the bin maximum for
+  16- and 32-bit bins, and counts every increment as written, saturated or
+  lost.
+- An AXI4 master with 40-bit addresses and 128-bit data, single-beat table
+  transfers and 16-beat clear bursts, table writes first and a waiting clear
+  granted one burst after every eight, W beats in AW order, and responses with
+  nothing outstanding counted and flagged.
+- Six bank states, a swap from `CTRL.SWAP` or the `frame` pin that holds the
+  input only while the standby bank is not clean, overruns and cancels counted,
+  configuration writable only while disabled and idle, joint rules checked at
+  `ENABLE` and at `CLEAR`, an interrupt with status and enable, and counters
+  and per-bank frame counters with an atomic snapshot. Both counter identities
+  are asserted in every cycle.
+- Build parameters `PENDING` 4 to 64, `BIN_W` 16 or 32 and `RINGS_MAX` 16 to
+  128, set as Verilog macros (`THY_HIST_PENDING` and so on).
+
+The specification (`doc/hist_specification.rst`) gives every rule that decides
+a bin, a memory word, a bank state or a counter, the interface document
+(`doc/hist_interface.rst`) the ports, registers, memory layout and how software
+configures a scanner, and `doc/hist_design.rst` the microarchitecture.
+
+### Release status
+
+Every unit of the histogrammer is in RTL at the top level and runs in the
+top-level tests at four builds, its 30 planted faults are judged, and no test
+has shown data corruption or a hang. No release is declared: coverage, formal
+proofs, synthesis, layout and the gate-level checks of this block have not been
+run yet (see the known issues).
+
+### Builds
+
+| Build | PENDING | BIN_W | RINGS_MAX |
+|---|---|---|---|
+| default | 64 | 16 | 128 |
+| small | 4 | 16 | 16 |
+| wide | 16 | 32 | 64 |
+| odd | 13 | 16 | 48 |
+
+### Measured results
+
+Every figure below was measured at the default build unless the row says
+otherwise, by the make target named in the row. The target cases run with a
+read and a write latency of 100 cycles and responses out of order across IDs.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Records per cycle, 20,000 records on uniformly random bins over 1,105,920 bins | at least 0.25 | 0.307 | `make test` (`target_random`) |
+| The same with a clear of the other bank running | at least 0.25 | 0.251 | `make test` (`target_random_clear`) |
+| Clear rate | one burst per at most 24 write-channel cycles under a full table load, one per `max(16, (Lw + 16) / 8)` cycles with none | 18.6 cycles per burst beside the random-bin load, 16.0 with none | `make test` (`target_random_clear`, `target_random`) |
+| Records per cycle, 20,000 records in one bin, and in eight bins of one word | at least 0.9 | 1.000 and 1.000 | `make test` (`target_one_bin`) |
+| Identical angle, radial, plane and TOF bins against a double-precision computation, 100,000 records | at least 99.9 %, no coordinate more than one bin apart | 99.982 %, the largest difference one bin (angle and radial) | `make test` (`accuracy`) |
+| Swaps at random points under full-rate traffic, from `CTRL.SWAP` and the `frame` pin | every image and counter equal to the model, no held cycle with a clean standby | 6 swaps, every image and counter equal, 0 held cycles | `make test` (`swap_clean`) |
+| Bank close within the drain bound after its swap | every close | every close of the regression, least margin about 27,000 cycles | `make test` (`test-hist-top`) |
+| Regression | every run passes | 100 of 100 runs over the four builds pass | `make test` (`test-hist-top`) |
+| Table unit testbench, every same-cycle meeting driven directly | passes | 95 of 95 tests over five builds (`PENDING` 4 at both bin widths, 13, 16 and 64) | `make test` (`test-hist-unit`) |
+| AXI master and clear unit testbench | passes | passes at the four builds | `make test` (`test-hist-unit`) |
+| Register header against the RTL's register map | every constant equal | 317 of 317 checks | `make test` (`test-hist-model`) |
+| Planted faults | 30, at most 2 waived | 30 drawn over the eight units (15 control, 15 data): 22 killed by their drawn test, 7 caught by a catcher case, 1 waived (M73, an angle clamp that no legal `ANGLES` reaches) | `make mutants` |
+| Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at the four builds | `make lint`, `make elab` |
+
+### Protocol models
+
+Keeping each memory word's reads and writes apart over AXI is the main job of
+the pending table, so its protocol was model-checked in Murphi before the
+table's RTL was written. `make model` runs the message model and the cycle
+model of `formal/murphi` (it installs the Debian package `rumur` when it is
+missing, and runs outside CI). Both pass at two entries, two banks of two
+words of two lanes and a bin maximum of two, in four runs of 31 to 79 s. The
+models found three faults in the rules as first written (a write whose
+increments all saturated let its bank close early, a clear that failed sent
+its bank to dirty before its last response, and a base write during a clear
+was taken), and each fix is in the specification, which also says what the
+cut-down models leave out. Four further runs put each fault back and pass only
+when the checker still finds its counterexample.
+
+### Known issues
+
+| Item | Reason |
+|---|---|
+| No release is declared | Coverage, formal proofs, synthesis, layout and the gate-level checks of this block have not been run, so `make coverage`, `make formal`, `make synth`, `make pnr` and `make gls` do not cover it. |
+| `ANGLES` of 0 has no defined bin | `ANGLES` resets to 0, a write of 0 is refused, but `ENABLE` does not refuse the reset value, and the specification's clamp to `ANGLES - 1` is then undefined. The RTL bins such records at angle 1023 and the model at 0. No case enables with `ANGLES` at 0, and the planted fault on the clamp (M73) is waived for this reason. |
+| The checker does not require every record offered while enabled to be taken | A fault that stopped the input after one record passed `random_mix`, because the case disables after its traffic and the model accepts the held records as discarded. `mutant_credits` now catches it, but other cases can hide the same kind of fault. |
+| The lookup and counter paths are not timed | The pending table compares the update with 64 registered tags, picks the lowest free entry and updates the counts in one cycle, and its binned, written, saturated and lost events reach the control unit's 32-bit counters in the same cycle. A quick unbuffered estimate gave about 1.3 ns of logic on the lookup, but the block has not been through `make synth`. |
+| The random-bin target with a clear running passes by a small margin | 0.251 records per cycle against 0.25, so a small change of the table or the arbiter can move it below the target. |
+| The drain bound is loose | The specification's bound counts a full round trip for every update that can be queued ahead of the bank's last record, so it is tens of thousands of cycles above every measured close. |
+| The testbench monitor reads a unit signal | The image of a bank is dumped when `dut.u_ctrl.bank_state_q` shows it closed, which no port carries, so renaming that signal breaks the monitor. |
+| Some outcomes are checked by bounds | Where an error response can hit a bank, the image lanes are bounded and the total shortfall is compared with `LOST`. Held cycles are checked through `CNT_HELD_CYCLES` and the take cycles in the swap cases, `STATUS.IDLE` is not compared while records may be in flight, and the bank error flags are not compared once an error window has begun. |
+| The model takes close and clear-end cycles from the monitor | The reference model does not predict when a bank closes or a clear ends, so on its own it would accept a bank that closed while a write of all-saturated increments was outstanding, or a failed clear that went dirty before its last response. The three cases made from the protocol models' counterexamples check these orders themselves, from the monitor files. |
+| The protocol models are cut down | Each model runs in five minutes only at two records per frame with swaps, or up to five (cycle model) and three (message model) without swaps. Neither has reset, read-channel backpressure, the arbiter's share rule, the counters or interrupts. |
+
 ## Repository
 
 | Path | Contents |
 |---|---|
 | `rtl/` | engine RTL, `rtl/thy.f` file list, `rtl/chk/` bound checkers, `rtl/gen/` generator of the seed table |
 | `rtl/coin/` | coincidence processor RTL, `rtl/thy_coin.f` file list, `rtl/coin/chk/` bound checkers |
-| `include/` | register headers for software, `thy_regs.h` and `thy_coin_regs.h` |
+| `rtl/hist/` | histogrammer RTL, `rtl/thy_hist.f` file list, `rtl/hist/chk/` bound checkers |
+| `include/` | register headers for software, `thy_regs.h`, `thy_coin_regs.h` and `thy_hist_regs.h` |
 | `doc/` | specification, interface and microarchitecture of each block, design review |
 | `dv/model/` | NumPy light model, bit-exact reference model and test generator of the engine |
 | `dv/tb/` | module-based SystemVerilog testbench of the engine and its runner |
 | `dv/unit/knn/` | unit testbench of the selector |
-| `dv/coin/` | reference model, source model, generator, testbench, runners and merge tree unit testbench of the coincidence processor |
-| `dv/tests/cases/` | test cases with fixed seeds, the coincidence processor's in `dv/tests/cases/coin/` |
-| `dv/macros/` | simulation models of the ASAP7 memory macros, shared by both testbenches |
-| `dv/mutants/` | planted-fault table and its scripts |
+| `dv/coin/` | reference model, source model, generator, testbench, runners and merge tree unit testbench of the coincidence processor, and the regression runner of both companion blocks |
+| `dv/hist/` | reference model, double-precision geometry, scanner and source models, generator, testbench, and the table and AXI master unit testbenches of the histogrammer |
+| `dv/tests/cases/` | test cases with fixed seeds, the companion blocks' in `dv/tests/cases/coin/` and `dv/tests/cases/hist/` |
+| `dv/macros/` | simulation models of the ASAP7 memory macros, shared by the testbenches |
+| `dv/mutants/` | planted-fault tables of the three blocks and their scripts |
 | `dv/coverage/` | coverage runner, cover points and exclusions of both blocks |
 | `dv/gls/` | gate-level smoke test and reset check of both blocks' synthesized netlists |
-| `formal/` | SymbiYosys proofs of both blocks and their Verilator twins |
+| `formal/` | SymbiYosys proofs of the engine and the coincidence processor with their Verilator twins, and the Murphi protocol models of the histogrammer's table (`formal/murphi/`) |
 | `lint/` | Verilator lint waivers, each with its reason |
 | `syn/` | OpenROAD flow configuration, SDC, timing and report scripts, and the elaboration check |
 
@@ -395,7 +525,7 @@ NumPy and a C compiler. The test command is:
 make test
 ```
 
-`make test` runs the tests of both blocks. `make test-engine` runs the
+`make test` runs the tests of the three blocks. `make test-engine` runs the
 engine's alone: the model self-checks, the register header check, the
 selector unit testbench, the top-level regression over the four builds and
 one test-only set (12 x 12 channels with GRID 16, WIN 5 and one DOI bin, where
@@ -404,15 +534,21 @@ every kind of traffic, error, reload and reset), and the two target jobs
 (accuracy and drop rate). `make test-coin` runs the coincidence processor's
 alone: its model self-checks, its register header check, the merge tree unit
 testbench and its regression over five builds, which includes its two target
-cases. Each runner closes on a line `NAME: N passed, N failed`, and `.ci/run`
-ends on their sum. `make lint` runs Verilator `-Wall` and slang on every shipped build of
-both blocks with their bound checkers, and on the layout wrappers of
-`syn/pnr/` at the default and small builds, and `make elab` elaborates every
-build of both blocks in Yosys and checks for latches, combinational loops and
-undriven or multiply driven nets. `make coverage`, `make formal` and
-`make mutants` measure line and branch coverage, run the SymbiYosys proofs
-and play the planted faults, each for both blocks. CI runs `bash .ci/run`,
-which calls all six. `make synth`, `make pnr` and `make gls` run outside CI
-and cover both blocks (`synth-engine` and `synth-coin`, `gls-engine` and
-`gls-coin`, and `pnr-coin_layout` beside the engine's unit runs), and
-`make gls` needs the netlists that `make synth` writes.
+cases. `make test-hist` runs the histogrammer's alone: its model self-checks,
+its register header check, the unit testbenches of the table and of the AXI
+master with the clear engine, and its regression over four builds, which
+includes its target cases. Each runner closes on a line
+`NAME: N passed, N failed`, and `.ci/run` ends on their sum. `make lint` runs
+Verilator `-Wall` and slang on every shipped build of the three blocks with
+their bound checkers, and on the layout wrappers of `syn/pnr/` at the default
+and small builds, and `make elab` elaborates every build of the three blocks
+in Yosys and checks for latches, combinational loops and undriven or multiply
+driven nets. `make coverage` and `make formal` measure line and branch
+coverage and run the SymbiYosys proofs for the engine and the coincidence
+processor, not yet for the histogrammer, and `make mutants` plays the planted
+faults of the three blocks. `make model` runs the histogrammer's Murphi models outside CI.
+CI runs `bash .ci/run`, which calls all six. `make synth`, `make pnr` and
+`make gls` run outside CI and cover the engine and the coincidence processor
+(`synth-engine` and `synth-coin`, `gls-engine` and `gls-coin`, and
+`pnr-coin_layout` beside the engine's unit runs), and `make gls` needs the
+netlists that `make synth` writes.
