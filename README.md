@@ -456,7 +456,7 @@ read and a write latency of 100 cycles and responses out of order across IDs.
 | Identical angle, radial, plane and TOF bins against a double-precision computation, 100,000 records | at least 99.9 %, no coordinate more than one bin apart | 99.982 %, the largest difference one bin (angle and radial) | `make test` (`accuracy`) |
 | Swaps at random points under full-rate traffic, from `CTRL.SWAP` and the `frame` pin | every image and counter equal to the model, no held cycle with a clean standby | 6 swaps, every image and counter equal, 0 held cycles | `make test` (`swap_clean`) |
 | Bank close within the drain bound after its swap | every close | every close of the regression, least margin about 27,000 cycles | `make test` (`test-hist-top`) |
-| Regression | every run passes | 100 of 100 runs over the four builds pass | `make test` (`test-hist-top`) |
+| Regression | every run passes | 120 of 120 runs over the four builds pass (100 in the CI rehearsal and the 20 runs of the five catcher cases alone) | `make test` (`test-hist-top`) |
 | Table unit testbench, every same-cycle meeting driven directly | passes | 95 of 95 tests over five builds (`PENDING` 4 at both bin widths, 13, 16 and 64) | `make test` (`test-hist-unit`) |
 | AXI master and clear unit testbench | passes | passes at the four builds | `make test` (`test-hist-unit`) |
 | Register header against the RTL's register map | every constant equal | 317 of 317 checks | `make test` (`test-hist-model`) |
