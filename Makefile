@@ -216,10 +216,17 @@ COIN_PNR_RUNS := coin_layout
 
 .PHONY: $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS))
 
+# Judge by each run's verdict line alone: PASS passes, and FAIL or no line fails
 pnr:
-	@status=0; $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS)) || status=1; \
+	@$(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS)); \
+	status=0; \
 	for run in $(PNR_RUNS) $(COIN_PNR_RUNS); do \
-	  grep -H 'verdict verdict' $(PNR_WORK)/$$run/verdict.txt || { echo "pnr: no verdict for $$run"; status=1; }; \
+	  line=$$(grep -s '^verdict: verdict ' $(PNR_WORK)/$$run/verdict.txt | tail -n 1); \
+	  case "$$line" in \
+	    "verdict: verdict PASS") echo "pnr: $$run PASS" ;; \
+	    "verdict: verdict FAIL"*) echo "pnr: $$run $${line#verdict: verdict }"; status=1 ;; \
+	    *) echo "pnr: no verdict for $$run"; status=1 ;; \
+	  esac; \
 	done; \
 	exit $$status
 
