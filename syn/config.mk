@@ -62,13 +62,19 @@ export PLACE_DENSITY = 0.55
 # Clock insertion delay assumed at the ports, in ps (see syn/constraints.sdc).
 # thy_ref: the clock reaches its registers 440 to 730 ps after the edge at BC
 # and 610 to 1,000 ps at WC on the macro array, as timed after clock-tree
-# synthesis. The neighbours that drive and read its ports sit on the same tree,
-# so the ports are referenced to a figure inside that range. Timed after
-# global routing, the outputs arrived up to 175 ps earlier than after
-# placement, and at 800 ps about 860 of them missed hold at BC, so the figure
-# is 650 ps.
+# synthesis. The units that drive and read its pattern, address, table and
+# load links sit on the same tree, so those ports are referenced to a figure
+# inside that range. Timed after global routing, the outputs arrived up to
+# 175 ps earlier than after placement, and at 800 ps about 860 of them missed
+# hold at BC, so the figure is 650 ps.
 THY_IO_LATENCY_thy_ref_flat = 650
 export THY_IO_LATENCY = $(or $(THY_IO_LATENCY_$(THY_DESIGN)),0)
+
+# Ports of a unit that are the block's own ports, timed at the bare clock edge
+# as in the block whatever the figure above. thy_top connects the AXI4 load
+# port and the reset straight to thy_ref.
+THY_BLOCK_PORTS_thy_ref_flat = s_axi_* rst_n
+export THY_BLOCK_PORTS = $(THY_BLOCK_PORTS_$(THY_DESIGN))
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(THY_MACROS_$(THY_DESIGN))
 

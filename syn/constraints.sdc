@@ -25,6 +25,16 @@ if {[info exists ::env(THY_IO_LATENCY)] && $::env(THY_IO_LATENCY) ne ""} {
   set io_latency 0
 }
 
+# Ports of a unit that are the block's own ports keep the block's contract
+# whatever the unit's figure. syn/config.mk lists them per design as port name
+# patterns, and they are timed against block_clk, a virtual clock at the bare
+# clock edge, as in a run of the whole block.
+if {[info exists ::env(THY_BLOCK_PORTS)]} {
+  set block_patterns $::env(THY_BLOCK_PORTS)
+} else {
+  set block_patterns {}
+}
+
 # Core clock and the virtual clock of the ports
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name io_clk -period $clk_period
@@ -34,11 +44,26 @@ set_clock_uncertainty 50 [get_clocks {clk io_clk}]
 
 # Port drive and load
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set data_outputs [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 3.898 [all_outputs]
+set_load 3.898 $data_outputs
+
+# Split off the block's own ports
+if {[llength $block_patterns] > 0} {
+  set block_inputs [get_ports -filter "direction == input" $block_patterns]
+  set block_outputs [get_ports -filter "direction == output" $block_patterns]
+  set data_inputs [delete_from_list $data_inputs $block_inputs]
+  set data_outputs [delete_from_list $data_outputs $block_outputs]
+  create_clock -name block_clk -period $clk_period
+  set_clock_uncertainty 50 [get_clocks block_clk]
+  set_input_delay -max $input_max -clock block_clk $block_inputs
+  set_input_delay -min $input_min -clock block_clk $block_inputs
+  set_output_delay -max $output_max -clock block_clk $block_outputs
+  set_output_delay -min $output_min -clock block_clk $block_outputs
+}
 
 # Input and output delays
 set_input_delay -max $input_max -clock io_clk $data_inputs
 set_input_delay -min $input_min -clock io_clk $data_inputs
-set_output_delay -max $output_max -clock io_clk [all_outputs]
-set_output_delay -min $output_min -clock io_clk [all_outputs]
+set_output_delay -max $output_max -clock io_clk $data_outputs
+set_output_delay -min $output_min -clock io_clk $data_outputs
