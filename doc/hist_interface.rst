@@ -175,7 +175,7 @@ Offset      Name                     Access Fields and reset value
                                             selected entry
 0x080       ``DOI_SCALE``            RW C   11:0 signed, 1/1024 mm per DOI LSB
 0x084       ``DOI_OFFSET``           RW C   17:0 signed, 1/1024 mm
-0x088       ``ANGLES``               RW C   9:0, 1 to 1023
+0x088       ``ANGLES``               RW C   9:0, 1 to 1023; reset 1
 0x08C       ``RADIAL``               RW C   9:0
 0x090       ``RADIAL_SCALE``         RW C   23:0
 0x094       ``RADIAL_CENTER``        RW C   15:0 signed
@@ -210,7 +210,8 @@ Offset      Name                     Access Fields and reset value
 
 A write of ``ANGLES`` of 0, or of ``RINGS`` above ``RINGS_MAX``, or of
 ``PLANE_DATA`` while ``PLANE_SELECT`` is ``PLANE_ENTRIES`` or more, is refused
-with ``pslverr``. The module and plane tables cannot be read back. The
+with ``pslverr``. ``ANGLES`` resets to 1, so it always holds a legal count, and
+a block enabled without a write of ``ANGLES`` bins every record at angle 0. The module and plane tables cannot be read back. The
 module table's staging registers read as written.
 
 The ``CTRL`` rules are these. A write that finds ``ENABLE`` at 1 must keep

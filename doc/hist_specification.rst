@@ -406,7 +406,7 @@ write burst cut by the reset would take the beats of the next burst. While
 transfer: ``s_axis_tready``, ``m_axi_rready``, ``m_axi_bready`` and ``pready``
 are low and every valid is low. Reset frees the table, empties the pipelines
 and the FIFO, clears every counter, register, module enable bit and plane
-table valid bit, and leaves both banks dirty. RAM contents are not reset and
+table valid bit (``ANGLES`` alone resets to 1), and leaves both banks dirty. RAM contents are not reset and
 are never read before they are written.
 
 A response whose ID has no transaction outstanding breaks the rule above. It

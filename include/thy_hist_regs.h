@@ -178,7 +178,7 @@
 #define THY_HIST_PLANE_VALID_SHIFT  31u
 #define THY_HIST_PLANE_VALID_MASK   (1u << THY_HIST_PLANE_VALID_SHIFT)
 
-/* Configuration fields, all at bit 0, reset value 0 */
+/* Configuration fields, all at bit 0, reset value 0 but ANGLES 1 */
 #define THY_HIST_DOI_SCALE_MASK     0xFFFu
 #define THY_HIST_DOI_OFFSET_MASK    0x3FFFFu
 #define THY_HIST_ANGLES_MASK        0x3FFu

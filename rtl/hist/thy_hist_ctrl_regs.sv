@@ -407,7 +407,7 @@ module thy_hist_ctrl_regs
       module_enable_q <= '0;
       doi_scale_q     <= '0;
       doi_offset_q    <= '0;
-      angles_q        <= '0;
+      angles_q        <= ANGLES_RESET;
       radial_q        <= '0;
       radial_scale_q  <= '0;
       radial_center_q <= '0;

@@ -132,6 +132,7 @@ package thy_hist_pkg;
 
   // Bin formats
   localparam int unsigned ANGLES_W = 10;
+  localparam logic [ANGLES_W-1:0] ANGLES_RESET = ANGLES_W'(1);
   localparam int unsigned RADIAL_W = 10;
   localparam int unsigned RINGS_W = 8;
   localparam int unsigned RING_W = 7;

@@ -124,6 +124,11 @@ module thy_hist_lor_chk
   assert property (fold_valid && fold_known |-> upper_half)
   else $error("folded direction outside the upper half-plane");
 
+  // Keep the angle count legal from reset on
+  a_angles :
+  assert property (angles != '0)
+  else $error("angle count of 0");
+
   // Binned records lie in the sinogram
   a_bins :
   assert property (bin_valid && (bin_cause == CAUSE_NONE) |->
