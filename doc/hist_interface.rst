@@ -125,11 +125,13 @@ Registers
 ---------
 
 Registers are 32 bits wide. Writes to a read-only register are ignored without
-an error. An access to an address not in the table sets ``pslverr`` and reads
-0. Bits not listed read 0. A read returns the register's value at the end of
-its setup cycle, and a written register holds its new value from the cycle
-after the access. Registers marked C can be written only while ``ENABLE`` is 0
-and the block is idle (``STATUS.IDLE``); another write to them is refused with
+an error. A read of a WO register returns 0 without an error. An access to an
+address not in the table sets ``pslverr`` and reads 0. Bits not listed read 0.
+A read returns the register's value as it stood at the start of the cycle
+before its access cycle, so a change at the end of that cycle shows only in the
+next read. A written register holds its new value from the cycle after the
+access. Registers marked C can be written only while ``ENABLE`` is 0 and the
+block is idle (``STATUS.IDLE``); another write to them is refused with
 ``pslverr``.
 
 =========== ======================== ====== ====================================
@@ -211,8 +213,13 @@ Offset      Name                     Access Fields and reset value
 A write of ``ANGLES`` of 0, or of ``RINGS`` above ``RINGS_MAX``, or of
 ``PLANE_DATA`` while ``PLANE_SELECT`` is ``PLANE_ENTRIES`` or more, is refused
 with ``pslverr``. ``ANGLES`` resets to 1, so it always holds a legal count, and
-a block enabled without a write of ``ANGLES`` bins every record at angle 0. The module and plane tables cannot be read back. The
-module table's staging registers read as written.
+a block enabled without a write of ``ANGLES`` bins every record at angle 0. The
+module and plane tables cannot be read back. The module table's staging
+registers read as written.
+
+While ``ENABLE`` is 0 the active-bank bit of ``STATUS`` holds the bank last
+made active, 0 after reset. An event in the cycle of a write of 1 to its
+``IRQ_STATUS`` bit leaves the bit set.
 
 The ``CTRL`` rules are these. A write that finds ``ENABLE`` at 1 must keep
 ``BANK``, ``PROMPT`` and ``DELAYED`` or it is refused, so you disable the block

@@ -242,6 +242,8 @@ R or B returns an error           count the entry's counts and the failed
                                   the bank's error flag
 ================================= =============================================
 
+A bank's error flag clears when a ``CLEAR`` of that bank is taken.
+
 The increments that do not fit under ``BIN_MAX`` in the second stage are
 counted as saturated only when the write's B response returns, together with
 the written ones. A write whose increments all saturated still holds its entry
@@ -279,13 +281,14 @@ writes can never exceed ``PENDING``.
 Clear engine
 ------------
 
-The clear engine writes zeros over one bank at a time in 16-beat INCR bursts
-of 16-byte beats (256 bytes), from ``BANK_BASE`` upwards, with up to eight
-bursts outstanding. A bank is clean when every burst has had its B response
-and every response was OKAY. When any response is an error the bank goes back
-to dirty with its error flag set, after every response of the clear has
-returned. The clear issues every burst of the bank even after an error. When
-both banks are clearing, bank 0 is cleared first.
+The clear engine writes zeros over one bank at a time in 16-beat INCR bursts of
+16-byte beats (256 bytes), from ``BANK_BASE`` upwards, with up to eight bursts
+outstanding. A bank is clean when every burst has had its B response and every
+response was OKAY. A clear that meets an error sets the bank's error flag and
+the bus-error interrupt when it ends and the bank goes to dirty. It ends when
+every response of the clear has returned. The clear issues every burst of the
+bank even after an error. When both banks are clearing, bank 0 is cleared
+first.
 
 AXI4 does not interleave the W beats of two writes, so the write channel is
 shared by whole transactions, and W beats follow the order of their AW. A
@@ -345,10 +348,11 @@ cycle ``c`` is handled at the end of that cycle:
   clean, and the next record goes to the new bank.
 
 A request while a swap is pending is counted in ``CNT_OVERRUNS``, raises the
-overrun interrupt and merges with the pending swap. A frame pulse and a
-``CTRL.SWAP`` write in the same cycle are one request. Clearing ``ENABLE``
-cancels a pending swap, counted in ``CNT_SWAP_CANCELLED``, and sends the active
-bank to draining. Every swap taken counts in ``CNT_SWAPS``.
+overrun interrupt and merges with the pending swap. A request in the cycle at
+whose end a pending swap is taken is an overrun and merges with it. A frame
+pulse and a ``CTRL.SWAP`` write in the same cycle are one request. Clearing
+``ENABLE`` cancels a pending swap, counted in ``CNT_SWAP_CANCELLED``, and sends
+the active bank to draining. Every swap taken counts in ``CNT_SWAPS``.
 
 Drain bound
 ~~~~~~~~~~~

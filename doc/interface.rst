@@ -173,8 +173,10 @@ Reset values are 0, except ``CFG_E_HIGH`` which resets to 0xFFFFF.
 release number, so software tells builds apart by ``PARAM``.
 
 ``APPLY`` and ``SNAPSHOT`` act when written with 1 and always read 0. Every
-write to ``CTRL`` also writes ``ENABLE`` and ``LOAD_REQ``, so a write that
-sets ``APPLY`` or ``SNAPSHOT`` must carry their current values.
+write to ``CTRL`` with ``pstrb[0]`` set also writes ``ENABLE`` and
+``LOAD_REQ``, so such a write that sets ``APPLY`` or ``SNAPSHOT`` must carry
+their current values. A write with ``pstrb[0]`` clear changes nothing, so its
+``APPLY`` and ``SNAPSHOT`` do not act.
 ``ENABLE``, ``KCODE``, ``E_LOW`` and ``E_HIGH`` are shadow copies. A write of
 ``APPLY`` copies every shadow into the active set, including a shadow written
 by the same access. A ``KCODE`` write of 5, 6 or 7 stores 4, so k is
@@ -211,7 +213,8 @@ Let ``w`` be the cycle of a write's access phase (``psel``, ``penable`` and
   set, no slot was in use and no launched event was still to be written to the
   output FIFO. An event written in cycle ``c`` still counts in cycle ``c``, so
   after a last record written in ``x + 2`` the bit rises in ``x + 4`` at the
-  earliest. Records waiting in the output FIFO do not hold it off.
+  earliest. A slot released in cycle ``c`` still counts as in use in cycle
+  ``c``. Records waiting in the output FIFO do not hold it off.
 
 Loading tables
 --------------

@@ -99,8 +99,8 @@ gets the first outcome that applies:
 
 A dropped frame is consumed up to its ``tlast`` or the next channel-0 beat
 and gets no further count. The channel-0 beat itself is then handled as beat
-0 of the frame, so a channel-0 beat with ``tlast`` is a truncation when
-``BEATS > 1``.
+0 of the frame, so a channel-0 beat with ``tlast`` that opens a frame is a
+truncation when ``BEATS > 1``.
 
 When the load gate rises while a frame is open, that frame is aborted in the
 cycle the gate is first seen: its slot is released, it is counted once as
