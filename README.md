@@ -86,7 +86,7 @@ otherwise, by the make target named in the row.
 |---|---|---|---|
 | Latency, last beat to record, single pass | at most 240 cycles, equal for every event | 229 cycles on every record taken with the sink ready | `make test` |
 | Latency with a re-centered pass | at most 440 cycles | 229 + G + M cycles on every re-centered record, at the cycle the model predicts, with G = 10 and M at most 132, so at most 371 | `make test` |
-| Dropped events, 50,000 Poisson events at 1.2 million per second | under 0.1 %, counter exact | 0 of 50,000, every counter equal to the model | `make test` (`test-poisson`) |
+| Dropped events, 50,000 Poisson events at 1.2 million per second | under 0.1 %, counter exact | 0 of 50,000, every counter equal to the model, with 5,607 of the 50,000 events (11.21 %) re-centered. A re-centered event holds the engine `G + M` cycles longer, so the drop rate rises with the share of re-centered events | `make test` (`test-poisson`) |
 | Identical neighbor sets against a double-precision exhaustive kNN, k = 1, 2, 4, 8, 16 | at least 99 % | 96.0, 93.4, 90.8, 84.1, 72.9 % (missed) | `make test` (`test-accuracy`) |
 | RMS position difference, same blocks | under 0.1 mm | 0.41, 0.36, 0.39, 0.44, 0.29 mm (missed) | `make test` (`test-accuracy`) |
 | Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +546.3 ps, TNS 0. The worst register endpoint is a counter in ctrl, counted from `s_axis_tuser`, at +586.8 ps. The netlist of the RTL before the last load-port and reset changes gave +127.7 ps | `make synth` |
