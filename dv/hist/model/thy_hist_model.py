@@ -115,6 +115,8 @@ CONFIG = {
     "ANGLE_STRIDE": 32, "BANK0_BASE_LO": 32, "BANK0_BASE_HI": 8, "BANK1_BASE_LO": 32,
     "BANK1_BASE_HI": 8, "BANK_SIZE_LO": 32, "BANK_SIZE_HI": 8,
 }
+# Configuration registers that do not reset to 0
+RESET = {"ANGLES": 1}
 # Registers that software can write at any time, with their read masks
 FREE = {"MODULE_SELECT": 0x3F, "MODULE_ORIGIN_X": 0xFFFFF, "MODULE_ORIGIN_Y": 0xFFFFF,
         "MODULE_AXIS": MASK32, "MODULE_DEPTH": MASK32, "MODULE_AXIAL": 0x800FFFFF,
@@ -526,7 +528,7 @@ class Model:
 
     # Reset
     def reset_state(self, cycle):
-        self.regs = {name: 0 for name in CONFIG}
+        self.regs = {name: RESET.get(name, 0) for name in CONFIG}
         self.regs.update({name: 0 for name in FREE})
         self.enable = 0
         self.ctrl_bank = 0
