@@ -456,11 +456,11 @@ read and a write latency of 100 cycles and responses out of order across IDs.
 | Identical angle, radial, plane and TOF bins against a double-precision computation, 100,000 records | at least 99.9 %, no coordinate more than one bin apart | 99.982 %, the largest difference one bin (angle and radial) | `make test` (`accuracy`) |
 | Swaps at random points under full-rate traffic, from `CTRL.SWAP` and the `frame` pin | every image and counter equal to the model, no held cycle with a clean standby | 6 swaps, every image and counter equal, 0 held cycles | `make test` (`swap_clean`) |
 | Bank close within the drain bound after its swap | every close | every close of the regression, least margin about 27,000 cycles | `make test` (`test-hist-top`) |
-| Regression | every run passes | 120 of 120 runs over the four builds pass (100 in the CI rehearsal and the 20 runs of the five catcher cases alone) | `make test` (`test-hist-top`) |
+| Regression | every run passes | 124 of 124 runs over the four builds pass | `make test` (`test-hist-top`) |
 | Table unit testbench, every same-cycle meeting driven directly | passes | 95 of 95 tests over five builds (`PENDING` 4 at both bin widths, 13, 16 and 64) | `make test` (`test-hist-unit`) |
 | AXI master and clear unit testbench | passes | passes at the four builds | `make test` (`test-hist-unit`) |
 | Register header against the RTL's register map | every constant equal | 317 of 317 checks | `make test` (`test-hist-model`) |
-| Planted faults | 30, at most 2 waived | 30 drawn over the eight units (15 control, 15 data): 22 killed by their drawn test, 7 caught by a catcher case, 1 waived (M73, an angle clamp that no legal `ANGLES` reaches) | `make mutants` |
+| Planted faults | 30, at most 2 waived | 30 drawn over the eight units (15 control, 15 data): 22 killed by their drawn test, 7 caught by a catcher case, 1 waived (M73, an angle clamp that no reachable `ANGLES` takes). M73 was judged again after `ANGLES` got its reset value of 1 and survives its drawn test and `angles_reset` | `make mutants` |
 | Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at the four builds | `make lint`, `make elab` |
 
 ### Protocol models
@@ -483,7 +483,6 @@ when the checker still finds its counterexample.
 | Item | Reason |
 |---|---|
 | No release is declared | Coverage, formal proofs, synthesis, layout and the gate-level checks of this block have not been run, so `make coverage`, `make formal`, `make synth`, `make pnr` and `make gls` do not cover it. |
-| `ANGLES` of 0 has no defined bin | `ANGLES` resets to 0, a write of 0 is refused, but `ENABLE` does not refuse the reset value, and the specification's clamp to `ANGLES - 1` is then undefined. The RTL bins such records at angle 1023 and the model at 0. No case enables with `ANGLES` at 0, and the planted fault on the clamp (M73) is waived for this reason. |
 | The checker does not require every record offered while enabled to be taken | A fault that stopped the input after one record passed `random_mix`, because the case disables after its traffic and the model accepts the held records as discarded. `mutant_credits` now catches it, but other cases can hide the same kind of fault. |
 | The lookup and counter paths are not timed | The pending table compares the update with 64 registered tags, picks the lowest free entry and updates the counts in one cycle, and its binned, written, saturated and lost events reach the control unit's 32-bit counters in the same cycle. A quick unbuffered estimate gave about 1.3 ns of logic on the lookup, but the block has not been through `make synth`. |
 | The random-bin target with a clear running passes by a small margin | 0.251 records per cycle against 0.25, so a small change of the table or the arbiter can move it below the target. |
