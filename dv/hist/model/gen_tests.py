@@ -129,13 +129,16 @@ class Test:
         self.planes[entry] = (model.signed(data, 16), bool(data >> 31 & 1))
         return self.write(cycle, "PLANE_DATA", data)
 
-    def configure(self, cycle=POWER_ON + 2, layout=None, modules=None, bases=None, **overrides):
-        """Write the module table, the plane table and every configuration register."""
+    def configure(self, cycle=POWER_ON + 2, layout=None, modules=None, bases=None, omit=(),
+                  **overrides):
+        """Write the module table, the plane table and every configuration register not omitted."""
         self.layout = layout or small_layout(self.build)
         bases = bases or (0x10_0000_0000, 0x20_0000_0000)
         values, table, planes, size = scanners.registers(self.layout, self.build.rings_max,
                                                           bases, modules)
         values.update(overrides)
+        for name in omit:
+            del values[name]
         self.read(cycle, "ID")
         self.read(cycle, "PARAM")
         for index, entry in table:
@@ -147,12 +150,12 @@ class Test:
             done = self.set(cycle, name, value)
         return done
 
-    def geometry(self):
-        """Return the geometry of the planned configuration."""
+    def geometry(self, regs=None):
+        """Return the geometry of the planned configuration, or of other register values."""
         table = [(index, entry) for index, entry in enumerate(self.modules) if entry is not None]
         planes = [(entry, (value[0] & 0xFFFF) | value[1] << 31)
                   for entry, value in enumerate(self.planes) if value is not None]
-        return configured_geometry(self.regs, table, planes, self.build)
+        return configured_geometry(regs or self.regs, table, planes, self.build)
 
     def base(self, bank):
         return self.regs[f"BANK{bank}_BASE_LO"] | self.regs[f"BANK{bank}_BASE_HI"] << 32

@@ -4,7 +4,6 @@ import numpy as np
 
 import scanner as scanners
 import targets
-from geometry import configured_geometry
 from thy_hist_model import PAGE, REG, decode_records
 
 SEED = 331
@@ -13,26 +12,14 @@ ANGLES_MAX = 1023
 
 def configure(test, cycle):
     """Write the tables and every configuration register but ANGLES."""
-    test.layout = scanners.Layout(angles=1, radial=16, radial_mm=24.0, ring_mm=25.6, span=3,
-                                  tof_bins=2, tof_mm=200.0, bin_bytes=test.build.bin_bytes)
-    values, table, planes, size = scanners.registers(test.layout, test.build.rings_max)
-    del values["ANGLES"]
+    layout = scanners.Layout(angles=1, radial=16, radial_mm=24.0, ring_mm=25.6, span=3,
+                             tof_bins=2, tof_mm=200.0, bin_bytes=test.build.bin_bytes)
+    values, _, _, size = scanners.registers(layout, test.build.rings_max)
 
     # Size the bank so that angle 1023 still lands inside it
-    size += ANGLES_MAX * values["ANGLE_STRIDE"]
-    size = -(-size // PAGE) * PAGE
-    values["BANK_SIZE_LO"] = size & 0xFFFFFFFF
-    values["BANK_SIZE_HI"] = size >> 32
-
-    # Write the tables, then the registers
-    for index, entry in table:
-        test.module(cycle, index, entry)
-    for entry, data in planes:
-        test.plane(cycle, entry, data)
-    done = cycle
-    for name, value in values.items():
-        done = test.set(cycle, name, value)
-    return done
+    size = -(-(size + ANGLES_MAX * values["ANGLE_STRIDE"]) // PAGE) * PAGE
+    return test.configure(cycle, layout=layout, omit=("ANGLES",),
+                          BANK_SIZE_LO=size & 0xFFFFFFFF, BANK_SIZE_HI=size >> 32)
 
 
 def pick_words(test, across, within):
@@ -51,11 +38,7 @@ def pick_words(test, across, within):
     test.rng.shuffle(chosen)
 
     # Show how many directions the records cover at a finer angle count
-    regs = dict(test.regs, ANGLES=16)
-    table = [(index, entry) for index, entry in enumerate(test.modules) if entry is not None]
-    plane_data = [(entry, (value[0] & 0xFFFF) | value[1] << 31)
-                  for entry, value in enumerate(test.planes) if value is not None]
-    spread = configured_geometry(regs, table, plane_data, test.build).bins(chosen)["angle"]
+    spread = test.geometry(dict(test.regs, ANGLES=16)).bins(chosen)["angle"]
     test.note(f"{across} records across the rings and {within} within one, "
               f"{len(np.unique(spread))} of 16 angle bins at ANGLES 16")
     return chosen
