@@ -97,7 +97,7 @@ otherwise, by the make target named in the row.
 | Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 7 of 8 unit runs pass (`thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist`, `thy_ingest`, `thy_norm`, `thy_time`). `thy_ref` has no passing run (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist, default build | passes | passes on the 168,566-cell netlist: 40 of 40 records and their cycles, the port formula and the counter snapshot equal to the model (222,000 cycles, 15 min to build and run) | `make gls` |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the nine known at every clock edge from the first with `rst_n` low, edges 1 to 8 in reset and 9 to 24 after it, on the 168,566-cell netlist | `make gls` |
-| CI, clean clone, empty HOME | passes | the last rehearsal, at the commit that added the three cases from the protocol models' counterexamples, ran beside a layout and planted-fault runs and passed in 92 min 14 s: lint and elab of the three blocks (about 10 min), `make test` (about 21 min, 14 runner lines, 1,058 runs passed and none failed, among them 66 engine runs, 209 coincidence processor runs and 100 histogrammer runs with both of its unit testbenches), coverage of the engine and the coincidence processor at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points and the 12 proof files with their twins (about 10 min together), and the 60 planted faults of `mutants.tsv` (49 killed, 6 caught, 4 proved, 1 waived, about 51 min). The later commits were checked alone: the histogrammer's 20 regression runs of the five catcher cases pass, its 30 planted faults give 22 killed, 7 caught and 1 waived (1,474 s beside other runs), the changed runner judges M01, M02, M09, M37 and M50 of `mutants.tsv` as before, and the merged header check gives the same checks and counts for both companion blocks | `bash .ci/run` |
+| CI, clean clone, empty HOME | passes | the last rehearsal, at the commit that lets `angles_reset` configure through the generator, ran beside a layout run and passed in 35 min 54 s: lint and elab of the three blocks, `make test` (14 runner lines, 1,082 runs passed and none failed, among them 66 engine runs, 209 coincidence processor runs and 124 histogrammer runs with both of its unit testbenches), coverage of the engine and the coincidence processor at 100.00 % lines and branches with 47 of 47 and 64 of 64 cover points, the 12 proof files with their twins, and the 90 planted faults of the two tables (`mutants.tsv` 49 killed, 6 caught, 4 proved, 1 waived, and `hist_mutants.tsv` 22 killed, 7 caught, 1 waived) | `bash .ci/run` |
 
 The accuracy figures use 20,000 light-model events in five blocks of 4,000.
 Against an exhaustive search that uses the block's own u8 query, the same
@@ -135,14 +135,18 @@ verdict per run. Units under about 40,000 cells run at the default build, and
 larger ones (`thy_dist` and `thy_norm`) at the small build. A run passes with
 every net routed, no router DRC violation and no negative setup or hold slack
 at either corner at 384 MHz. Every port has a minimum and a maximum delay (5 %
-and 30 % of the period), given against a virtual clock whose latency
-`syn/config.mk` sets per unit. It is 0 for every unit except `thy_ref`, where
-it is 650 ps, inside the clock insertion delay that unit's clock tree
-measured, because the neighbors that drive and read its ports sit on the same
-tree. `make pnr` fails today, because seven of its eight unit runs pass,
-`thy_ref` has no passing run and the coincidence processor's run has no
-verdict (see the known issues of each block). The figures below are worst slacks in picoseconds, with total
-negative slack 0 in every run that passes.
+and 30 % of the period). A unit's ports that are the block's own ports are
+timed as in the block, against a virtual clock at the clock edge. Its other
+ports are given against a virtual clock whose latency `syn/config.mk` sets per
+unit. That latency is 0 for every unit except `thy_ref`, whose pattern,
+address, table and load links are referenced to 650 ps, inside the clock
+insertion delay that unit's clock tree measured, because the units at their
+other end sit on the same tree. The AXI4 load port and the reset of `thy_ref`
+are the block's own ports and are timed at the clock edge. `make pnr` prints
+each run's verdict and fails when a verdict is FAIL or missing. It fails
+today, because `thy_ref` and the coincidence processor have no passing run
+(see the known issues of each block). The figures below are worst slacks in
+picoseconds, with total negative slack 0 in every run that passes.
 
 | Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
 |---|---|---|---|---|---|---|---|
@@ -153,16 +157,21 @@ negative slack 0 in every run that passes.
 | `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | pass (fourth run, hold repair after global routing to 25 ps) |
 | `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | pass |
 | `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | pass |
-| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed: no run finished. The fourth passed clock-tree synthesis and reached WC setup +192 ps and BC hold -5.4 ps on 3 outputs after global routing. The seventh, alone on the machine with the same settings, reached WC setup +211.4 / hold +1.1 ps and BC setup +658.0 / hold -39.1 ps (TNS -390.2) on 17 macro write-data pins after global routing, with every output at +4.4 ps or more, and was in its first detailed-routing pass (13.9 GB) when the session ended |
+| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed. The eighth run, the first with the AXI4 load port and the reset timed at the clock edge as in the block, ended clock-tree synthesis at WC setup +55.0 / hold -601.6 ps and BC setup +526.8 / hold -493.4 ps (placement parasitics), every failing endpoint a flop behind an `s_axi` input or `rst_n`. Global routing placed every net with no overflow, and its hold repair took the worst hold slack of both corners from -334.8 to -211.9 ps (TNS -78,916 to -59,076 ps) in its first 120 iterations, at about four a minute, so the run was stopped there without a verdict. The first seven runs timed those ports at 650 ps, and their best figures (see the known issues) do not show the block's contract |
 
 The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
 5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
 buffer limit. The `thy_knn`, `thy_ctrl`, `thy_coarse` and `thy_dist` runs were
 made before the port delays moved to the virtual clock. With its latency at 0
 the constraints are the same, and timing the routed `thy_knn`, `thy_ctrl` and
-`thy_coarse` again with the new SDC gave the same slacks. The `thy_knn`,
-`thy_coarse`, `thy_ingest` and `thy_ref` runs were made on the RTL before its
-last changes, which reset a few more control registers in coarse, knn and the
+`thy_coarse` again with the new SDC gave the same slacks. The seven passing runs
+were also made before the SDC split off the block's own ports. For a unit with
+none listed the file gives the same constraints as before: on each of the
+seven units' ports (a netlist of the ports alone), OpenSTA writes identical
+constraints from the old and the new file. Their routed databases are not
+kept, so they were not timed again with the new file. The `thy_knn`,
+`thy_coarse` and `thy_ingest` runs and the first seven `thy_ref` runs were
+made on the RTL before its last changes, which reset a few more control registers in coarse, knn and the
 queue and let the load port take an AW and an AR in the same cycle. The
 `thy_norm` run was resumed from its global route after the memory ran short,
 and its flow time (111 minutes) is the sum of the two parts. The `thy_time`
@@ -171,8 +180,9 @@ run is its third. The first two, on a square core at 25 % utilization, needed
 now twice as tall as it is wide at 45 %, and detailed routing took 79 minutes
 and 8.8 GB.
 
-The `thy_ingest` and `thy_ref` runs were made on the RTL before its literal
-widths were named. `eqy` proved that change equivalent for every changed unit
+The `thy_ingest` run and the first seven `thy_ref` runs were made on the RTL
+before its literal widths were named. The eighth `thy_ref` run
+(`make pnr-ref_default`) is on the committed RTL. `eqy` proved that change equivalent for every changed unit
 at the small build and for `thy_ingest` at the default build, while the proof
 of `thy_ref` at the default build did not finish. The third `thy_ingest` run repaired hold to 15 ps for
 that unit alone and missed BC hold by 3.1 ps (TNS -15.8) on a path from a
@@ -194,13 +204,29 @@ endpoint per step (the worst at -55.8 ps after 140 steps), so it was stopped
 as one that would not end in hours. The sixth repeated the fourth's settings
 and was stopped in global routing, because its detailed routing (about 12 GB)
 and the coincidence processor's (about 18 GB) could not share the machine.
+The first seven `thy_ref` runs referenced every port to 650 ps, the AXI4 load
+port and the reset included. Those two are the block's own ports, and the
+eighth run times them at the clock edge, where the block's inputs may change
+130 ps after the edge and the unit's flops see the clock 711 ps (BC) and
+975 ps (WC) after it. Every flop behind an `s_axi` input or `rst_n` therefore
+needs about 600 ps of added hold delay, some 45 `BUFx2` stages at BC. The
+flow's hold repair after clock-tree synthesis inserted 2,642 buffers and
+stopped at -625 ps. A second hold repair that may also use the platform's
+`HB*xp67` hold buffers was tried on that run's clock-tree database outside the
+flow (it is not in `syn/`). It fixed nearly every `s_axi` path and left
+the worst hold slack at -379 ps, on the flop that `rst_n` feeds directly (TNS
+-907 ps in the repair's own count), but it broke WC setup
+by 94 ps, because it put its delay on the reset trunk that also reaches the
+`s_axi` ready and valid outputs. The specification holds those outputs low
+while `rst_n` is low, so `rst_n` reaches them through logic alone and must
+arrive within 992 ps at WC.
 
 ### Known issues
 
 | Item | Reason |
 |---|---|
 | Accuracy target missed at every k (figures above) | Two attempts were made, the second with a correction table chosen by where each cell's neighbors fall, and no further attempt is planned. The u8 query at 1/512 per LSB, the 7 x 7 window and the single re-centered pass are required features. The u8 query alone limits the identical sets to 96.1 % at k = 1 and 80.9 % at k = 16, and a few events far from their window set the RMS. |
-| `thy_ref` layout does not pass | Seven runs were made and none passed. The first two failed at clock-tree synthesis (hold repair at its buffer limit after 11,848 buffers, 144.7 ps missing), and a third, on the default floorplan, stopped in detailed placement. The best is the fourth, with the macro array and the clock-tree settings now in `syn/config.mk` and the ports referenced to 650 ps: it passed clock-tree synthesis and reached setup +192 ps and hold -5.4 ps on 3 outputs after global routing, and it did not finish detailed routing. A hold repair to 25 ps after global routing did not converge, and the sixth run was stopped for memory (see the layout section). The seventh ran alone with the fourth's settings (global routing 2 h 11 min, 3.1 GB). Global routing took about 100 ps of hold slack from the outputs, and its repair (2,054 buffers) brought every output back to +4.4 ps or more, but 17 macro write-data pins of two tiles in bank 0 then missed BC hold by up to 39.1 ps, probably behind a long clock leaf wire to one tile. Its detailed routing held 13.9 GB and was in its first pass (2,012 violations at 10 %) when the session ended. A hold margin on the outputs during the repair after clock-tree synthesis was tried in that run and inserted nothing, because every output had +79 ps or more there, so it was taken out again. |
+| `thy_ref` layout does not pass | Eight runs were made and none passed. The first seven referenced every port to 650 ps, the AXI4 load port and the reset included, which the block's contract does not allow, so none of them shows that the load port meets it. Their best, the fourth and the seventh, reached global routing with WC setup +192 and +211.4 ps and BC hold -5.4 ps on 3 outputs and -39.1 ps on 17 macro write-data pins, and neither finished detailed routing. The eighth times the load port and the reset at the clock edge (see the layout section). It misses hold by about 600 ps on every flop behind those ports, because the unit's clock tree reaches its flops 711 to 975 ps after the edge, and a repair with hold buffers fails on the reset, which reaches flops and the `s_axi` handshake outputs through one trunk. Meeting the block's contract needs a change to the unit that was not made: a registered copy of the reset for the unit's flops, so that only one flop's input needs the delay and `rst_n` reaches the outputs without it, together with hold buffers on the `s_axi` inputs, or a clock tree that reaches the port flops far earlier. The block's other inputs (`s_axis`, APB) are likely to need the same hold delay in a layout of the whole block, whose clock tree also reaches the macro array. |
 | Cell count well above the plan's estimate of 60,000 to 80,000 cells | `make synth` gives 168,566 cells, of which the 64 distance lanes and the normalization unit take about half. Timing is met after synthesis, and area has no stated target. |
 | Synthesis takes about 20 to 30 minutes | With `-noabc` the final mapping receives the raw gates of the whole block (26 minutes on a machine shared with two layouts). `make synth` is therefore outside CI. |
 | The catcher of planted fault M01 depends on Verilator's value for an out-of-range read | The fault reads the channel table one row past the last channel. Only seeds that draw an unmasked row show it, so the catcher plays eight seeds, of which three fail. |
@@ -456,7 +482,7 @@ read and a write latency of 100 cycles and responses out of order across IDs.
 | Identical angle, radial, plane and TOF bins against a double-precision computation, 100,000 records | at least 99.9 %, no coordinate more than one bin apart | 99.982 %, the largest difference one bin (angle and radial) | `make test` (`accuracy`) |
 | Swaps at random points under full-rate traffic, from `CTRL.SWAP` and the `frame` pin | every image and counter equal to the model, no held cycle with a clean standby | 6 swaps, every image and counter equal, 0 held cycles | `make test` (`swap_clean`) |
 | Bank close within the drain bound after its swap | every close | every close of the regression, least margin about 27,000 cycles | `make test` (`test-hist-top`) |
-| Regression | every run passes | 124 of 124 runs over the four builds pass | `make test` (`test-hist-top`) |
+| Regression | every run passes | 124 of 124 runs over the four builds pass, in the CI rehearsal | `make test` (`test-hist-top`) |
 | Table unit testbench, every same-cycle meeting driven directly | passes | 95 of 95 tests over five builds (`PENDING` 4 at both bin widths, 13, 16 and 64) | `make test` (`test-hist-unit`) |
 | AXI master and clear unit testbench | passes | passes at the four builds | `make test` (`test-hist-unit`) |
 | Register header against the RTL's register map | every constant equal | 317 of 317 checks | `make test` (`test-hist-model`) |
