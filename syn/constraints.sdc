@@ -48,6 +48,15 @@ set data_outputs [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 3.898 $data_outputs
 
+# Give ports their delays against one virtual clock
+proc thy_port_delays {clock inputs outputs} {
+  upvar input_max input_max input_min input_min output_max output_max output_min output_min
+  set_input_delay -max $input_max -clock $clock $inputs
+  set_input_delay -min $input_min -clock $clock $inputs
+  set_output_delay -max $output_max -clock $clock $outputs
+  set_output_delay -min $output_min -clock $clock $outputs
+}
+
 # Split off the block's own ports
 if {[llength $block_patterns] > 0} {
   set block_inputs [get_ports -filter "direction == input" $block_patterns]
@@ -56,14 +65,8 @@ if {[llength $block_patterns] > 0} {
   set data_outputs [delete_from_list $data_outputs $block_outputs]
   create_clock -name block_clk -period $clk_period
   set_clock_uncertainty 50 [get_clocks block_clk]
-  set_input_delay -max $input_max -clock block_clk $block_inputs
-  set_input_delay -min $input_min -clock block_clk $block_inputs
-  set_output_delay -max $output_max -clock block_clk $block_outputs
-  set_output_delay -min $output_min -clock block_clk $block_outputs
+  thy_port_delays block_clk $block_inputs $block_outputs
 }
 
 # Input and output delays
-set_input_delay -max $input_max -clock io_clk $data_inputs
-set_input_delay -min $input_min -clock io_clk $data_inputs
-set_output_delay -max $output_max -clock io_clk $data_outputs
-set_output_delay -min $output_min -clock io_clk $data_outputs
+thy_port_delays io_clk $data_inputs $data_outputs

@@ -69,7 +69,7 @@ class Test:
         self.watchdog = WATCHDOG
         self.notes = []
         self.apb_free = POWER_ON
-        self.regs = {name: model.RESET.get(name, 0) for name in model.CONFIG}
+        self.regs = model.reset_config()
         self.ctrl = (0, 0, 0, 0)
         self.modules = [None] * 64
         self.planes = [None] * build.plane_entries
@@ -292,7 +292,7 @@ class Test:
     def reset(self, cycle, length):
         self.resets.append((int(cycle), int(length)))
         self.apb_free = max(self.apb_free, cycle + length)
-        self.regs = {name: model.RESET.get(name, 0) for name in model.CONFIG}
+        self.regs = model.reset_config()
         self.ctrl = (0, 0, 0, 0)
         self.planes = [None] * self.build.plane_entries
 

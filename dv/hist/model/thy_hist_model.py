@@ -117,6 +117,13 @@ CONFIG = {
 }
 # Configuration registers that do not reset to 0
 RESET = {"ANGLES": 1}
+
+
+def reset_config():
+    """Return the configuration registers as reset leaves them."""
+    return {name: RESET.get(name, 0) for name in CONFIG}
+
+
 # Registers that software can write at any time, with their read masks
 FREE = {"MODULE_SELECT": 0x3F, "MODULE_ORIGIN_X": 0xFFFFF, "MODULE_ORIGIN_Y": 0xFFFFF,
         "MODULE_AXIS": MASK32, "MODULE_DEPTH": MASK32, "MODULE_AXIAL": 0x800FFFFF,
@@ -528,7 +535,7 @@ class Model:
 
     # Reset
     def reset_state(self, cycle):
-        self.regs = {name: RESET.get(name, 0) for name in CONFIG}
+        self.regs = reset_config()
         self.regs.update({name: 0 for name in FREE})
         self.enable = 0
         self.ctrl_bank = 0
