@@ -17,10 +17,12 @@ mkdir -p "$work"
 rm -f "$work/verdict.txt"
 
 # Run the flow from synthesis to the final report
+# Drop the caller's make flags, because the flow's rules for its side-effect
+# files (2_1_floorplan.sdc and others) fail under -j and -k.
 echo "pnr: $design at the $build build in $work"
 start=$(date +%s)
 set +e
-TMPDIR=/tmp TERM=xterm make --no-print-directory -C "$flow" \
+TMPDIR=/tmp TERM=xterm env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$flow" \
   DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
   THY_DESIGN="$design" THY_DEFS="$defines" finish 2>&1 |
   tee "$work/flow.log" | sed -un "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p"
