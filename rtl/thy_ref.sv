@@ -47,6 +47,7 @@ module thy_ref
   localparam int unsigned RAM_AW = $clog2(LIB_DEPTH);
 
   // Search pipeline registers
+  logic                                        core_rst_n;
   logic                                        search_valid_q;
   thy_tag_t                                    search_tag_q;
   logic                                        macro_valid_q;
@@ -68,9 +69,18 @@ module thy_ref
   logic     [LIB_BANKS*BANK_W-1:0]             bank_flat;
   // verilator lint_on UNUSEDSIGNAL
 
+  // Register the reset for the unit's own flops
+  // Only this flop and the load port's handshake gating see rst_n, so the hold
+  // delay that the block's input timing asks of rst_n stays on one short branch
+  // instead of the whole reset tree. Outputs to the other units are held low
+  // while it is low, because the unit's state resets one cycle after theirs.
+  always_ff @(posedge clk) begin
+    core_rst_n <= rst_n;
+  end
+
   // Register the address
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       search_valid_q <= 1'b0;
     end else begin
       search_valid_q <= addr.valid;
@@ -113,7 +123,7 @@ module thy_ref
 
   // Follow the read through the macro and tile registers
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       macro_valid_q <= 1'b0;
       tile_valid_q  <= 1'b0;
       pat_valid_q   <= 1'b0;
@@ -137,7 +147,7 @@ module thy_ref
     end
   end
 
-  assign pat.valid   = pat_valid_q;
+  assign pat.valid   = core_rst_n && pat_valid_q;
   assign pat.tag     = pat_tag_q;
   assign pat.pattern = pat_q;
 
@@ -145,6 +155,7 @@ module thy_ref
   thy_ref_load u_load (
       .clk            (clk),
       .rst_n          (rst_n),
+      .core_rst_n     (core_rst_n),
       .s_axi_awid     (s_axi_awid),
       .s_axi_awaddr   (s_axi_awaddr),
       .s_axi_awlen    (s_axi_awlen),

@@ -7,6 +7,7 @@ module thy_ref_load
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
+    input  logic                                           core_rst_n,
     input  logic             [   AXI_ID_W-1:0]             s_axi_awid,
     input  logic             [ AXI_ADDR_W-1:0]             s_axi_awaddr,
     input  logic             [  AXI_LEN_W-1:0]             s_axi_awlen,
@@ -89,7 +90,6 @@ module thy_ref_load
   } state_e;
 
   state_e                   state;
-  logic                     port_up;
   logic                     aw_take;
   logic                     ar_take;
   logic                     write_q;
@@ -137,21 +137,13 @@ module thy_ref_load
   logic   [ TBL_DATA_W-1:0] table_rdata;
   logic                     access;
 
-  // Hold the ports closed for one cycle after reset
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      port_up <= 1'b0;
-    end else begin
-      port_up <= 1'b1;
-    end
-  end
-
   // Offer both address channels whenever idle
+  // The registered reset keeps the port closed for one cycle after rst_n rises.
   // A read taken with a write waits in its own registers and runs after the
   // write's response. The ready outputs must not depend on the other channel's
   // valid, because AXI allows no combinational path from input to output.
-  assign s_axi_awready = rst_n && port_up && (state == ST_IDLE) && !read_held_q;
-  assign s_axi_arready = rst_n && port_up && (state == ST_IDLE) && !read_held_q;
+  assign s_axi_awready = rst_n && core_rst_n && (state == ST_IDLE) && !read_held_q;
+  assign s_axi_arready = rst_n && core_rst_n && (state == ST_IDLE) && !read_held_q;
   assign aw_take = s_axi_awvalid && s_axi_awready;
   assign ar_take = s_axi_arvalid && s_axi_arready;
 
@@ -219,7 +211,7 @@ module thy_ref_load
 
   // Burst state machine
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       state    <= ST_IDLE;
       write_q  <= 1'b0;
       ready_q  <= 1'b0;
@@ -292,7 +284,7 @@ module thy_ref_load
 
   // Read held behind a write taken in the same cycle
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       read_held_q  <= 1'b0;
       read_ready_q <= 1'b0;
       read_id_q    <= '0;
@@ -315,7 +307,7 @@ module thy_ref_load
 
   // Request fields and beat count
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!core_rst_n) begin
       id_q       <= '0;
       addr_q     <= '0;
       beats_left <= '0;
@@ -390,22 +382,24 @@ module thy_ref_load
   end
 
   // Responses
-  // Gate the handshakes with rst_n so they drop in the first reset cycle
-  assign s_axi_wready = rst_n && (state == ST_WDATA);
-  assign s_axi_bvalid = rst_n && (state == ST_BRESP);
+  // Gate the handshakes with rst_n so they drop in the first reset cycle, and
+  // with the registered reset until the state has been reset
+  assign s_axi_wready = rst_n && core_rst_n && (state == ST_WDATA);
+  assign s_axi_bvalid = rst_n && core_rst_n && (state == ST_BRESP);
   assign s_axi_bid = id_q;
   assign s_axi_bresp = accept_q ? RESP_OKAY : RESP_SLVERR;
-  assign s_axi_rvalid = rst_n && (state == ST_RDATA);
+  assign s_axi_rvalid = rst_n && core_rst_n && (state == ST_RDATA);
   assign s_axi_rid = id_q;
   assign s_axi_rdata = rdata_q;
   assign s_axi_rresp = accept_q ? RESP_OKAY : RESP_SLVERR;
   assign s_axi_rlast = last_beat;
 
   // Hold the load gate from the cycle after a burst is taken until its last response
-  assign load.port_busy = ((state != ST_IDLE) && ready_q) || (read_held_q && read_ready_q);
+  assign load.port_busy = core_rst_n && (((state != ST_IDLE) && ready_q)
+      || (read_held_q && read_ready_q));
 
   // Library access
-  assign access = (state == ST_READ) || (state == ST_WRITE);
+  assign access = core_rst_n && ((state == ST_READ) || (state == ST_WRITE));
   assign lib_en = access && (area_q == AREA_LIB) && (32'(word_bank) < LIB_BANKS);
   assign lib_we = (state == ST_WRITE);
   assign lib_bank = LIB_BANK_W'(word_bank);
