@@ -113,3 +113,18 @@ Correction     4,096 x 12       single-port  coarse
 Time offset    4,096 x 16       single-port  time
 Channel        64 x 45          flops        ingest, time
 ============== ================ ============ ===========
+
+Reset
+-----
+
+Every unit resets its control state from ``rst_n`` in the same cycle, except
+``thy_ref``. Its registers reset from a copy of ``rst_n`` registered once, and
+``rst_n`` itself reaches only that flop and the gating of the five load-port
+handshakes (``s_axi_awready``, ``s_axi_arready``, ``s_axi_wready``,
+``s_axi_bvalid`` and ``s_axi_rvalid``). The clock reaches the unit's flops long
+after the edge at the block's pins, so every flop behind a block input needs
+added hold delay, and the registered copy keeps that delay off the path from
+``rst_n`` to the handshakes. The unit's state resets one cycle after that of
+the other units, so while the copy is low the handshakes, the pattern
+``valid``, the load-gate request and every table and library access are held
+low. No port or link shows the difference.
