@@ -178,10 +178,13 @@ SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_top/base
 COIN_SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_coin_top/base
 COIN_STA = $(SYNTH_WORK)/sta_coin
 COIN_UNITS := u_in u_store u_merge u_prompt u_delay u_ctrl
+HIST_SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7/thy_hist_top/base
+HIST_STA = $(SYNTH_WORK)/sta_hist
+HIST_UNITS := u_in u_geom u_lor u_addr u_rmw u_clear u_axi u_ctrl
 
-.PHONY: synth-engine synth-coin
+.PHONY: synth-engine synth-coin synth-hist
 
-synth: synth-engine synth-coin
+synth: synth-engine synth-coin synth-hist
 
 synth-engine:
 	@echo "synth: yosys through the OpenROAD flow in $(SYNTH_WORK)"
@@ -207,6 +210,20 @@ synth-coin:
 	done
 	@set -o pipefail; python3 syn/report.py $(SYNTH_WORK) WC --design thy_coin_top --sta $(COIN_STA) \
 	  | tee $(SYNTH_WORK)/report_thy_coin_top.txt
+
+synth-hist:
+	@echo "synth: thy_hist_top at the default build through the OpenROAD flow in $(SYNTH_WORK)"
+	@TMPDIR=/tmp TERM=xterm $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+	  THY_DESIGN=thy_hist_top THY_DEFS="$(HIST_DEFS_default)" NUM_CORES=4 synth
+	@for corner in WC BC; do \
+	  STA_DESIGN=thy_hist_top STA_UNITS="$(HIST_UNITS)" STA_CORNER=$$corner STA_NETLIST=$(HIST_SYNTH_RESULTS)/1_2_yosys.v \
+	  STA_SDC=$(CURDIR)/syn/constraints.sdc STA_OUT=$(HIST_STA) FLOW_HOME=$(FLOW_HOME) \
+	  sta -no_init -no_splash -threads 4 -exit syn/sta.tcl > $(SYNTH_WORK)/sta_hist_$$corner.log 2>&1 \
+	  || { echo "synth: FAIL, see $(SYNTH_WORK)/sta_hist_$$corner.log"; exit 1; }; \
+	  grep '^sta:' $(SYNTH_WORK)/sta_hist_$$corner.log; \
+	done
+	@set -o pipefail; python3 syn/report.py $(SYNTH_WORK) WC --design thy_hist_top --sta $(HIST_STA) \
+	  | tee $(SYNTH_WORK)/report_thy_hist_top.txt
 
 # Lay out every unit in the README's layout table and the coincidence
 # processor at its layout build, two runs at a time, outside CI

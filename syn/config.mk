@@ -11,8 +11,9 @@ export DESIGN_NICKNAME = $(THY_DESIGN)
 THY_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Sources from the block's file list (thy_coin_ designs read the coincidence
-# processor's), with a flat-port wrapper when the design is a unit
-THY_FILELIST = $(if $(filter thy_coin_%,$(THY_DESIGN)),rtl/thy_coin.f,rtl/thy.f)
+# processor's and thy_hist_ designs the histogrammer's), with a flat-port
+# wrapper when the design is a unit
+THY_FILELIST = $(if $(filter thy_coin_%,$(THY_DESIGN)),rtl/thy_coin.f,$(if $(filter thy_hist_%,$(THY_DESIGN)),rtl/thy_hist.f,rtl/thy.f))
 export VERILOG_FILES = $(addprefix $(THY_ROOT)/,$(shell grep -v '^\s*\#' $(THY_ROOT)/$(THY_FILELIST))) \
                        $(wildcard $(THY_ROOT)/syn/pnr/$(THY_DESIGN).sv)
 export VERILOG_DEFINES = $(addprefix -D,$(THY_DEFS))
