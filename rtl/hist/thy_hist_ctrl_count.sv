@@ -48,17 +48,42 @@ module thy_hist_ctrl_count
     end
   end
 
+  // Register the retire steps
+  // The written, saturated and lost events come from the AXI response in the
+  // same cycle, so each count is kept as a register plus the step registered
+  // one cycle earlier. Every count reads the same in every cycle as if the
+  // step had been added at once.
+  logic [BANKS-1:0][RETIRE_W-1:0] written_step_q;
+  logic [BANKS-1:0][RETIRE_W-1:0] saturated_step_q;
+  logic [BANKS-1:0][RETIRE_W:0] lost_step_q;
+  logic [BANKS-1:0] activated_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_step_q   <= '0;
+      saturated_step_q <= '0;
+      lost_step_q      <= '0;
+      activated_q      <= '0;
+    end else begin
+      written_step_q   <= written_step;
+      saturated_step_q <= saturated_step;
+      lost_step_q      <= lost_step;
+      activated_q      <= activated;
+    end
+  end
+
   // Track each bank's outstanding count
   logic [BANKS-1:0][OUTSTANDING_W-1:0] outstanding_q;
   logic [BANKS-1:0][OUTSTANDING_W-1:0] outstanding_d;
+  logic [BANKS-1:0][OUTSTANDING_W-1:0] outstanding_now;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      outstanding_d[bank] = outstanding_q[bank] + OUTSTANDING_W'(accept_at[bank]) -
-                            OUTSTANDING_W'(reject_at[bank]) -
-                            OUTSTANDING_W'(written_step[bank]) -
-                            OUTSTANDING_W'(saturated_step[bank]) -
-                            OUTSTANDING_W'(lost_step[bank]);
+      outstanding_now[bank] = outstanding_q[bank] - OUTSTANDING_W'(written_step_q[bank]) -
+                              OUTSTANDING_W'(saturated_step_q[bank]) -
+                              OUTSTANDING_W'(lost_step_q[bank]);
+      outstanding_d[bank] = outstanding_now[bank] + OUTSTANDING_W'(accept_at[bank]) -
+                            OUTSTANDING_W'(reject_at[bank]);
     end
   end
 
@@ -70,7 +95,7 @@ module thy_hist_ctrl_count
     end
   end
 
-  assign outstanding = outstanding_q;
+  assign outstanding = outstanding_now;
 
   // Count the global events
   logic [GLOBAL_COUNTERS-1:0][COUNT_W-1:0] global_q;
@@ -88,11 +113,28 @@ module thy_hist_ctrl_count
   // Count each bank's frame
   logic [BANKS-1:0][FRAME_LIVE-1:0][COUNT_W-1:0] frame_q;
   logic [BANKS-1:0][FRAME_LIVE-1:0][COUNT_W-1:0] frame_d;
+  logic [BANKS-1:0][FRAME_LIVE-1:0][COUNT_W-1:0] frame_now;
   logic [BANKS-1:0] started_q;
   logic [BANKS-1:0] started_d;
 
+  // Add the registered retire steps
+  // A step registered in the cycle its bank was activated belongs to the
+  // frame that was cleared, so it is left out.
   always_comb begin
-    frame_d   = frame_q;
+    frame_now = frame_q;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (!activated_q[bank]) begin
+        frame_now[bank][FRAME_WRITTEN] = frame_q[bank][FRAME_WRITTEN] +
+                                         COUNT_W'(written_step_q[bank]);
+        frame_now[bank][FRAME_SATURATED] = frame_q[bank][FRAME_SATURATED] +
+                                           COUNT_W'(saturated_step_q[bank]);
+        frame_now[bank][FRAME_LOST] = frame_q[bank][FRAME_LOST] + COUNT_W'(lost_step_q[bank]);
+      end
+    end
+  end
+
+  always_comb begin
+    frame_d   = frame_now;
     started_d = started_q;
     for (int bank = 0; bank < BANKS; bank++) begin
       if (activated[bank]) begin
@@ -118,10 +160,6 @@ module thy_hist_ctrl_count
             frame_d[bank][FRAME_REJECT_BASE+cause] = frame_q[bank][FRAME_REJECT_BASE+cause] + 1'b1;
           end
         end
-        frame_d[bank][FRAME_WRITTEN] = frame_q[bank][FRAME_WRITTEN] + COUNT_W'(written_step[bank]);
-        frame_d[bank][FRAME_SATURATED] = frame_q[bank][FRAME_SATURATED] +
-                                         COUNT_W'(saturated_step[bank]);
-        frame_d[bank][FRAME_LOST] = frame_q[bank][FRAME_LOST] + COUNT_W'(lost_step[bank]);
       end
     end
   end
@@ -147,7 +185,7 @@ module thy_hist_ctrl_count
     end else if (snapshot) begin
       global_snap_q <= global_q;
       for (int bank = 0; bank < BANKS; bank++) begin
-        frame_snap_q[bank] <= {COUNT_W'(outstanding_q[bank]), frame_q[bank]};
+        frame_snap_q[bank] <= {COUNT_W'(outstanding_now[bank]), frame_now[bank]};
       end
     end
   end

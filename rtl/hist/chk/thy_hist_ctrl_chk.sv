@@ -311,7 +311,7 @@ bind thy_hist_ctrl thy_hist_ctrl_chk u_chk (
     })),
     .bank_state(bank_state_q),
     .outstanding(outstanding),
-    .frame_live(u_count.frame_q),
+    .frame_live(u_count.frame_now),
     .frame_snap(u_count.frame_snap_q),
     .accept(count.accept),
     .accept_bank(count.accept_bank),
