@@ -27,7 +27,8 @@ module thy_hist_ctrl_count
   logic [BANKS-1:0] delayed_at;
   logic [BANKS-1:0][RETIRE_W-1:0] written_step;
   logic [BANKS-1:0][RETIRE_W-1:0] saturated_step;
-  logic [BANKS-1:0][RETIRE_W:0] lost_step;
+  logic [BANKS-1:0][RETIRE_W-1:0] lost_read_step;
+  logic [BANKS-1:0][RETIRE_W-1:0] lost_write_step;
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
@@ -41,10 +42,10 @@ module thy_hist_ctrl_count
           count.written_amount : '0;
       saturated_step[bank] = (count.saturated && (int'(count.saturated_bank) == bank)) ?
           count.saturated_amount : '0;
-      lost_step[bank] = ((count.lost_read && (int'(count.lost_read_bank) == bank)) ?
-          (RETIRE_W + 1)'(count.lost_read_amount) : '0) +
-          ((count.lost_write && (int'(count.lost_write_bank) == bank)) ?
-          (RETIRE_W + 1)'(count.lost_write_amount) : '0);
+      lost_read_step[bank] = (count.lost_read && (int'(count.lost_read_bank) == bank)) ?
+          count.lost_read_amount : '0;
+      lost_write_step[bank] = (count.lost_write && (int'(count.lost_write_bank) == bank)) ?
+          count.lost_write_amount : '0;
     end
   end
 
@@ -55,20 +56,23 @@ module thy_hist_ctrl_count
   // step had been added at once.
   logic [BANKS-1:0][RETIRE_W-1:0] written_step_q;
   logic [BANKS-1:0][RETIRE_W-1:0] saturated_step_q;
-  logic [BANKS-1:0][RETIRE_W:0] lost_step_q;
+  logic [BANKS-1:0][RETIRE_W-1:0] lost_read_step_q;
+  logic [BANKS-1:0][RETIRE_W-1:0] lost_write_step_q;
   logic [BANKS-1:0] activated_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written_step_q   <= '0;
-      saturated_step_q <= '0;
-      lost_step_q      <= '0;
-      activated_q      <= '0;
+      written_step_q    <= '0;
+      saturated_step_q  <= '0;
+      lost_read_step_q  <= '0;
+      lost_write_step_q <= '0;
+      activated_q       <= '0;
     end else begin
-      written_step_q   <= written_step;
-      saturated_step_q <= saturated_step;
-      lost_step_q      <= lost_step;
-      activated_q      <= activated;
+      written_step_q    <= written_step;
+      saturated_step_q  <= saturated_step;
+      lost_read_step_q  <= lost_read_step;
+      lost_write_step_q <= lost_write_step;
+      activated_q       <= activated;
     end
   end
 
@@ -81,7 +85,8 @@ module thy_hist_ctrl_count
     for (int bank = 0; bank < BANKS; bank++) begin
       outstanding_now[bank] = outstanding_q[bank] - OUTSTANDING_W'(written_step_q[bank]) -
                               OUTSTANDING_W'(saturated_step_q[bank]) -
-                              OUTSTANDING_W'(lost_step_q[bank]);
+                              OUTSTANDING_W'(lost_read_step_q[bank]) -
+                              OUTSTANDING_W'(lost_write_step_q[bank]);
       outstanding_d[bank] = outstanding_now[bank] + OUTSTANDING_W'(accept_at[bank]) -
                             OUTSTANDING_W'(reject_at[bank]);
     end
@@ -128,7 +133,9 @@ module thy_hist_ctrl_count
                                          COUNT_W'(written_step_q[bank]);
         frame_now[bank][FRAME_SATURATED] = frame_q[bank][FRAME_SATURATED] +
                                            COUNT_W'(saturated_step_q[bank]);
-        frame_now[bank][FRAME_LOST] = frame_q[bank][FRAME_LOST] + COUNT_W'(lost_step_q[bank]);
+        frame_now[bank][FRAME_LOST] = frame_q[bank][FRAME_LOST] +
+                                      COUNT_W'(lost_read_step_q[bank]) +
+                                      COUNT_W'(lost_write_step_q[bank]);
       end
     end
   end
