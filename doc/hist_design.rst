@@ -119,3 +119,12 @@ snapshot). The APB address is decoded and the read word registered in the setup
 cycle, so ``prdata`` comes from a flop. The bank states are
 ``bank_state_q``, which the testbench monitor reads to dump each bank's image
 at its close.
+
+The written, saturated and lost events of the table are decoded from the AXI
+responses (``m_axi_bid`` and ``m_axi_rid``) late in the cycle. Their steps are
+therefore registered per bank, the lost read and lost write steps apart, and
+each bank's outstanding count and its ``WRITTEN``, ``SATURATED`` and ``LOST``
+frame counters are read as the register plus the registered steps. A count
+reads the same in every cycle as if its step had been added at once, so the
+snapshot, ``STATUS.IDLE`` and the bank closes are unchanged. A step registered
+in the cycle its bank is activated is dropped with the rest of the old frame.

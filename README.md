@@ -454,9 +454,10 @@ configures a scanner, and `doc/hist_design.rst` the microarchitecture.
 
 Every unit of the histogrammer is in RTL at the top level and runs in the
 top-level tests at four builds, its 30 planted faults are judged, and no test
-has shown data corruption or a hang. No release is declared: coverage, formal
-proofs, synthesis, layout and the gate-level checks of this block have not been
-run yet (see the known issues).
+has shown data corruption or a hang. The default build has been through
+synthesis, and every setup path meets 384 MHz at the slow corner. No release
+is declared: coverage, formal proofs, layout and the gate-level checks of this
+block have not been run yet (see the known issues).
 
 ### Builds
 
@@ -488,6 +489,9 @@ read and a write latency of 100 cycles and responses out of order across IDs.
 | Register header against the RTL's register map | every constant equal | 317 of 317 checks | `make test` (`test-hist-model`) |
 | Planted faults | 30, at most 2 waived | 30 drawn over the eight units (15 control, 15 data): 22 killed by their drawn test, 7 caught by a catcher case, 1 waived (M73, an angle clamp that no reachable `ANGLES` takes). M73 was judged again after `ANGLES` got its reset value of 1 and survives its drawn test and `angles_reset` | `make mutants` |
 | Lint and elaboration | clean | Verilator `-Wall` and slang with the bound checkers, and Yosys, clean at the four builds | `make lint`, `make elab` |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +494.9 ps, TNS 0, from `m_axi_bid` to the registered lost write step of the control unit. The worst paths of the other units have +651.3 ps (table) to +878.7 ps (input). The fast corner has +956.8 ps. Before the control unit registered its written, saturated and lost steps, 44 endpoints failed, the worst at -124.0 ps from `m_axi_bid` to the outstanding counters | `make synth` (`synth-hist`) |
+| Worst hold slack, fast corner, after synthesis | | -48.6 ps (TNS -32,127.1 ps), the worst at the pins of the module table macros, timed with an ideal clock, and left to the hold repair of layout | `make synth` (`synth-hist`) |
+| Cells after synthesis, report total | | 242,498 with 32,851 flip-flops and 6 `fakeregfile_128x64` macros (the module table copies and the table's data RAM) | `make synth` (`synth-hist`) |
 
 ### Protocol models
 
@@ -508,9 +512,9 @@ when the checker still finds its counterexample.
 
 | Item | Reason |
 |---|---|
-| No release is declared | Coverage, formal proofs, synthesis, layout and the gate-level checks of this block have not been run, so `make coverage`, `make formal`, `make synth`, `make pnr` and `make gls` do not cover it. |
+| No release is declared | Coverage, formal proofs, layout and the gate-level checks of this block have not been run, so `make coverage`, `make formal`, `make pnr` and `make gls` do not cover it. `make synth` covers it through `synth-hist`. |
 | The checker does not require every record offered while enabled to be taken | A fault that stopped the input after one record passed `random_mix`, because the case disables after its traffic and the model accepts the held records as discarded. `mutant_credits` now catches it, but other cases can hide the same kind of fault. |
-| The lookup and counter paths are not timed | The pending table compares the update with 64 registered tags, picks the lowest free entry and updates the counts in one cycle, and its binned, written, saturated and lost events reach the control unit's 32-bit counters in the same cycle. A quick unbuffered estimate gave about 1.3 ns of logic on the lookup, but the block has not been through `make synth`. |
+| The response and counter paths are timed before layout only | `make synth` (`synth-hist`) gives +494.9 ps at the slow corner, and the least margins are on paths from `m_axi_bid` through the table's response lookup (+494.9 ps into the control unit, +709.3 ps into the AXI master) and on the table's own registers (+651.3 ps). The figures use ideal clocks and no wires, and synthesis takes about 45 minutes on a shared machine, so `make synth` stays outside CI. |
 | The random-bin target with a clear running passes by a small margin | 0.251 records per cycle against 0.25, so a small change of the table or the arbiter can move it below the target. |
 | The drain bound is loose | The specification's bound counts a full round trip for every update that can be queued ahead of the bank's last record, so it is tens of thousands of cycles above every measured close. |
 | The testbench monitor reads a unit signal | The image of a bank is dumped when `dut.u_ctrl.bank_state_q` shows it closed, which no port carries, so renaming that signal breaks the monitor. |
@@ -573,7 +577,8 @@ coverage and run the SymbiYosys proofs for the engine and the coincidence
 processor, not yet for the histogrammer, and `make mutants` plays the planted
 faults of the three blocks. `make model` runs the histogrammer's Murphi models outside CI.
 CI runs `bash .ci/run`, which calls all six. `make synth`, `make pnr` and
-`make gls` run outside CI and cover the engine and the coincidence processor
-(`synth-engine` and `synth-coin`, `gls-engine` and `gls-coin`, and
-`pnr-coin_layout` beside the engine's unit runs), and `make gls` needs the
+`make gls` run outside CI. `make synth` covers the three blocks
+(`synth-engine`, `synth-coin` and `synth-hist`), and `make pnr` and `make gls`
+cover the engine and the coincidence processor (`gls-engine` and `gls-coin`,
+and `pnr-coin_layout` beside the engine's unit runs). `make gls` needs the
 netlists that `make synth` writes.
