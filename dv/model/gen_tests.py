@@ -296,10 +296,24 @@ class Test:
         return self.add(cycle, "AXIW", *args)
 
     def axi_read(self, cycle, address, length, identifier=0, burst=INCR, size=SIZE_8,
-                 response=AUTO, data=AUTO, hold_response=None):
-        """Queue a read burst, whose last R beat is taken in cycle ``hold_response`` if given."""
+                 response=AUTO, data=AUTO, hold_response=None, hold_beat=None):
+        """Queue a read burst, whose last R beat is taken in cycle ``hold_response`` if given.
+
+        ``hold_beat`` (beat, cycle) takes that R beat in ``cycle`` exactly.
+        """
         self.hold(cycle, None, hold_response)
+        if hold_beat is not None:
+            self.add(cycle, "AXIHOLDR", int(hold_beat[0]), int(hold_beat[1]))
         return self.add(cycle, "AXIR", identifier, address, length, burst, size, response, data)
+
+    def axi_cut(self, cycle, phase, beats=None):
+        """Expect the next burst to be cut by reset in ``phase``: address, taken, data or response."""
+        args = [phase] if beats is None else [phase, int(beats)]
+        self.add(cycle, "AXICUT", *args)
+
+    def axi_retry(self, cycle, mode):
+        """Offer bursts cut by reset again from the ``first`` or ``second`` cycle after it."""
+        self.add(cycle, "AXIRETRY", mode)
 
     def hold(self, cycle, beat, response):
         if beat is not None:
@@ -396,7 +410,7 @@ class Test:
             elif command.kind == "POLL":
                 lines.append(f"{c} POLL {args[0]:03x} {args[1]:08x} {args[2]:08x}")
             elif command.kind in ("SINK", "SINKRAND", "RESET", "AXISTALL", "AXIWLAST",
-                                  "AXIHOLDW", "AXIHOLDRESP"):
+                                  "AXIHOLDW", "AXIHOLDRESP", "AXIHOLDR", "AXICUT", "AXIRETRY"):
                 lines.append(" ".join([str(c), command.kind] + [str(arg) for arg in args]))
             elif command.kind in ("AXIW", "AXIR"):
                 identifier, address, length, burst, size, response, data = args[:7]

@@ -528,6 +528,22 @@ def test_burst_end(cache):
             refused = True
         check(f"{kind} {args[0]} refused", refused)
 
+    # A held R beat fixes the earliest end, and it must come after the beat is surely offered
+    held = 20 + model.axi_window(4) + 1
+    read = Command(20, "AXIR", [0, offset, 31, model.INCR, model.SIZE_8, model.AUTO, model.AUTO])
+    commands = [Command(10, "APBW", [model.REG["CTRL"], 5]), Command(20, "AXIHOLDR", [4, held]),
+                read, Command(held - 1, "RESET", [1]), Command(2000, "END")]
+    run = run_block(params, tables, commands)
+    check("reset before a held R beat cuts the read", run.block.cut_bursts == [(held - 1, "AXIR", 20)]
+          and read.args[5] == model.SLVERR and read.args[6] == [0] * 32)
+    commands[1] = Command(20, "AXIHOLDR", [4, held - 1])
+    try:
+        run_block(params, tables, commands)
+        refused = False
+    except model.StimulusError:
+        refused = True
+    check("AXIHOLDR before the beat is surely offered refused", refused)
+
     # The planner lands an APB access queued inside a reset two cycles after it
     test.reset(100, 4)
     test.add(101, "APBW", model.REG["CFG_K"], 1)

@@ -624,6 +624,7 @@ def axi_window(length):
 
 
 WLAST_MODES = ("last", "late", "none")
+RETRY_MODES = ("first", "second")
 
 
 class Block:
@@ -733,6 +734,13 @@ class Block:
         for command in commands:
             if command.kind == "AXIHOLDW":
                 holds["W"] = tuple(command.args)
+            elif command.kind == "AXIHOLDR":
+                holds["R"] = tuple(command.args)
+            elif command.kind == "AXICUT":
+                holds["cut"] = tuple(command.args)
+            elif command.kind == "AXIRETRY":
+                if command.args[0] not in RETRY_MODES:
+                    raise StimulusError(f"AXIRETRY in cycle {command.cycle}: no mode {command.args[0]}")
             elif command.kind == "AXIHOLDRESP":
                 holds["response"] = command.args[0]
             elif command.kind == "AXIWLAST":
@@ -1086,6 +1094,15 @@ class Block:
                                     f"before beat {beat - 1} is surely taken")
             known = max(known, start + length - beat + 1)
             until = max(until, start + axi_window(length - beat))
+        if "R" in command.holds:
+            beat, at = command.holds["R"]
+            if command.kind != "AXIR" or not 0 <= beat <= length or "response" in command.holds:
+                raise StimulusError(f"AXI burst in cycle {t}: R beat {beat} cannot be held")
+            if at <= t + axi_window(beat):
+                raise StimulusError(f"AXI burst in cycle {t}: R beat {beat} held to cycle {at}, "
+                                    f"before it is surely offered")
+            known = max(known, at + length - beat)
+            until = max(until, at + axi_window(length - beat))
         if "response" in command.holds:
             response = command.holds["response"]
             if response <= until:

@@ -343,6 +343,9 @@ module thy_tb;
     if (formula_random != 0)
       $display("thy_tb: port formula skipped on %0d records after SINKRAND", formula_random);
     $display("thy_tb: counter identity checked on %0d snapshots", snapshots_checked);
+    if (u_axi.cuts_checked != 0)
+      $display("thy_tb: load port bursts cut in their expected phase checked on %0d resets",
+               u_axi.cuts_checked);
     if (u_protocol.first_offers != 0)
       $display(
           "thy_tb: %0d transfers offered in the first cycle after reset", u_protocol.first_offers
@@ -758,6 +761,30 @@ module thy_tb;
           ) || beat < 0 || beat > 255)
         fail({command.where, ": bad AXIHOLDW"});
       else u_axi.set_hold_beat(int'(beat), base + from);
+    end else if (command.op == "AXIHOLDR") begin
+      if (command.args.size() != 2 || !parse_dec(
+              command.args[0], beat
+          ) || !parse_dec(
+              command.args[1], from
+          ) || beat < 0 || beat > 255)
+        fail({command.where, ": bad AXIHOLDR"});
+      else u_axi.set_hold_read_beat(int'(beat), base + from);
+    end else if (command.op == "AXIRETRY") begin
+      if (command.args.size() != 1 || (command.args[0] != "first" && command.args[0] != "second"))
+        fail({command.where, ": bad AXIRETRY"});
+      else u_axi.set_retry_first(command.args[0] == "first");
+    end else if (command.op == "AXICUT") begin
+      if (command.args.size() == 1 && command.args[0] == "address")
+        u_axi.set_cut(u_axi.CUT_ADDRESS, 0);
+      else if (command.args.size() == 1 && command.args[0] == "taken")
+        u_axi.set_cut(u_axi.CUT_TAKEN, 0);
+      else if (command.args.size() == 1 && command.args[0] == "response")
+        u_axi.set_cut(u_axi.CUT_RESPONSE, 0);
+      else if (command.args.size() == 2 && command.args[0] == "data" && parse_dec(
+              command.args[1], beat
+          ) && beat >= 0 && beat <= 256)
+        u_axi.set_cut(u_axi.CUT_DATA, int'(beat));
+      else fail({command.where, ": bad AXICUT"});
     end else begin
       if (command.args.size() != 1 || !parse_dec(command.args[0], from))
         fail({command.where, ": bad AXIHOLDRESP"});
@@ -767,7 +794,8 @@ module thy_tb;
 
   function automatic bit is_option(input thy_tb_command command);
     return command.op == "AXISTALL" || command.op == "AXIWLAST" || command.op == "AXIHOLDW"
-        || command.op == "AXIHOLDRESP";
+        || command.op == "AXIHOLDRESP" || command.op == "AXIHOLDR" || command.op == "AXIRETRY"
+        || command.op == "AXICUT";
   endfunction
 
   // Run one AXIW, AXIWS or AXIR and return the cycle its address was taken
@@ -857,6 +885,10 @@ module thy_tb;
     if (u_axi.hold_problem != "") begin
       fail({command.where, ": ", u_axi.hold_problem});
       u_axi.hold_problem = "";
+    end
+    if (u_axi.cut_problem != "") begin
+      fail({command.where, ": ", u_axi.cut_problem});
+      u_axi.cut_problem = "";
     end
     if (u_axi.stall_percent != 0)
       $display(
@@ -1100,7 +1132,8 @@ module thy_tb;
       case (command.op)
         "BEAT": beat_commands.push_back(command);
         "APBW", "APBR", "POLL": apb_commands.push_back(command);
-        "AXIW", "AXIWS", "AXIR", "AXISTALL", "AXIWLAST", "AXIHOLDW", "AXIHOLDRESP":
+        "AXIW", "AXIWS", "AXIR", "AXISTALL", "AXIWLAST", "AXIHOLDW", "AXIHOLDRESP", "AXIHOLDR",
+            "AXIRETRY", "AXICUT":
         axi_commands.push_back(command);
         "RESET": begin
           if (command.args.size() != 1 || !parse_dec(command.args[0], number) || number < 1)

@@ -82,7 +82,27 @@ module thy_tb_axi_master
   int hold_beat;
   longint hold_beat_from;
   longint hold_response_at;
+  int hold_read_beat;
+  longint hold_read_at;
   string hold_problem;
+
+  // Retry of a burst cut by reset, from the first or the second cycle after it
+  bit retry_first;
+
+  // Phase the next burst must be in when a reset cuts it
+  typedef enum int {
+    CUT_NONE,
+    CUT_ADDRESS,
+    CUT_TAKEN,
+    CUT_DATA,
+    CUT_GAP,
+    CUT_RESPONSE
+  } cut_phase_e;
+
+  cut_phase_e cut_phase;
+  int cut_beats;
+  string cut_problem;
+  int cuts_checked;
 
   initial begin
     stall_percent = 0;
@@ -95,7 +115,14 @@ module thy_tb_axi_master
     hold_beat = NO_BEAT;
     hold_beat_from = 0;
     hold_response_at = NO_CYCLE;
+    hold_read_beat = NO_BEAT;
+    hold_read_at = NO_CYCLE;
     hold_problem = "";
+    retry_first = 1'b0;
+    cut_phase = CUT_NONE;
+    cut_beats = 0;
+    cut_problem = "";
+    cuts_checked = 0;
     awid = '0;
     awid_next = '0;
     awaddr = '0;
@@ -190,8 +217,48 @@ module thy_tb_axi_master
     hold_response_at = at;
   endfunction
 
+  // Take R beat beat of the next read burst in cycle at
+  function automatic void set_hold_read_beat(input int beat, input longint at);
+    hold_read_beat = beat;
+    hold_read_at   = at;
+  endfunction
+
+  function automatic void set_retry_first(input bit first);
+    retry_first = first;
+  endfunction
+
+  // Expect the next burst to be cut by reset in phase, after beats data beats
+  function automatic void set_cut(input cut_phase_e phase, input int beats);
+    cut_phase = phase;
+    cut_beats = beats;
+  endfunction
+
   function automatic bit holds_pending();
-    return hold_beat != NO_BEAT || hold_response_at != NO_CYCLE;
+    return hold_beat != NO_BEAT || hold_response_at != NO_CYCLE || hold_read_beat != NO_BEAT
+        || cut_phase != CUT_NONE;
+  endfunction
+
+  function automatic string phase_text(input cut_phase_e phase, input int beats);
+    case (phase)
+      CUT_ADDRESS:  return "address offered";
+      CUT_TAKEN:    return "address taken";
+      CUT_DATA:     return $sformatf("%0d data beats taken", beats);
+      CUT_GAP:      return $sformatf("%0d data beats taken and none waiting", beats);
+      CUT_RESPONSE: return "response offered";
+      default:      return "no phase";
+    endcase
+  endfunction
+
+  // Compare the phase a reset cut a burst in with the expected one
+  function automatic void check_cut(input cut_phase_e expected, input int beats,
+                                    input cut_phase_e seen, input int seen_beats);
+    cuts_checked++;
+    if (seen != expected || (seen == CUT_DATA && seen_beats != beats))
+      cut_problem = $sformatf(
+          "reset cut the burst with %s, expected %s",
+          phase_text(seen, seen_beats),
+          phase_text(expected, beats)
+      );
   endfunction
 
   function automatic logic wlast_of(input int beat, input logic [7:0] len);
@@ -229,6 +296,8 @@ module thy_tb_axi_master
   endfunction
 
   // Drop every request and wait until reset is released
+  // With retry_first the task returns at the edge that raises rst_n, so the
+  // retry is offered in the first cycle after reset, which the port must not take.
   task automatic recover();
     awvalid_next = 1'b0;
     wvalid_next  = 1'b0;
@@ -236,7 +305,8 @@ module thy_tb_axi_master
     arvalid_next = 1'b0;
     bready_next  = 1'b1;
     rready_next  = 1'b1;
-    do @(posedge clk); while (!rst_n);
+    if (retry_first) wait (rst_n);
+    else do @(posedge clk); while (!rst_n);
   endtask
 
   // Write burst with W beats offered from the AW cycle
@@ -252,6 +322,8 @@ module thy_tb_axi_master
     int held_beat;
     longint held_from;
     longint held_response;
+    cut_phase_e cut_expected;
+    int cut_expected_beats;
 
     while (cycle + 1 < start) @(posedge clk);
 
@@ -260,6 +332,10 @@ module thy_tb_axi_master
     held_response = hold_response_at;
     hold_beat = NO_BEAT;
     hold_response_at = NO_CYCLE;
+    hold_read_beat = NO_BEAT;
+    cut_expected = cut_phase;
+    cut_expected_beats = cut_beats;
+    cut_phase = CUT_NONE;
     complete = 1'b0;
     early_response = 1'b0;
     response_id = '0;
@@ -271,9 +347,11 @@ module thy_tb_axi_master
       int gap;
       int low_run;
       bit aborted;
+      bit response_offered;
 
       gap = gap_draw();
       low_run = 0;
+      response_offered = 1'b0;
       awid_next = id;
       awaddr_next = addr;
       awlen_next = len;
@@ -295,6 +373,7 @@ module thy_tb_axi_master
         if (!rst_n) begin
           aborted = 1'b1;
         end else begin
+          if (bvalid && !bready) response_offered = 1'b1;
           if (bvalid && bready) begin
             response_id = bid;
             response = bresp;
@@ -342,11 +421,20 @@ module thy_tb_axi_master
       if (aborted) begin
         $display("thy_tb: write burst at %06h cut by reset after %0d of %0d W beats", addr, beat,
                  int'(len) + 1);
+        if (cut_expected != CUT_NONE)
+          check_cut(cut_expected, cut_expected_beats,
+                    !address_taken ? CUT_ADDRESS : response_offered ? CUT_RESPONSE
+                    : beat == 0 ? CUT_TAKEN : CUT_DATA, beat);
+        cut_expected = CUT_NONE;
         recover();
         held_beat = NO_BEAT;
         held_response = NO_CYCLE;
       end
     end
+
+    if (cut_expected != CUT_NONE)
+      cut_problem = $sformatf("burst not cut by reset, expected %s",
+                              phase_text(cut_expected, cut_expected_beats));
 
     awvalid_next = 1'b0;
     wvalid_next = 1'b0;
@@ -363,12 +451,27 @@ module thy_tb_axi_master
                             output longint taken, output longint done);
     bit complete;
     longint held_response;
+    int held_beat;
+    longint held_at;
+    cut_phase_e cut_expected;
+    int cut_expected_beats;
 
     while (cycle + 1 < start) @(posedge clk);
 
+    // A held last beat is a held response
     held_response = hold_response_at;
+    held_beat = hold_read_beat;
+    held_at = hold_read_at;
+    if (held_response != NO_CYCLE) begin
+      held_beat = int'(len);
+      held_at = held_response;
+    end
     hold_beat = NO_BEAT;
     hold_response_at = NO_CYCLE;
+    hold_read_beat = NO_BEAT;
+    cut_expected = cut_phase;
+    cut_expected_beats = cut_beats;
+    cut_phase = CUT_NONE;
     complete = 1'b0;
     early_response = 1'b0;
     taken = -1;
@@ -376,8 +479,10 @@ module thy_tb_axi_master
       bit address_taken;
       int low_run;
       bit aborted;
+      bit beat_offered;
 
       low_run = 0;
+      beat_offered = 1'b0;
       beats   = {};
       arid_next    = id;
       araddr_next  = addr;
@@ -385,7 +490,7 @@ module thy_tb_axi_master
       arsize_next  = size;
       arburst_next = burst;
       arvalid_next = 1'b1;
-      if (held_response != NO_CYCLE && len == 0) rready_next = (cycle + 1 >= held_response);
+      if (held_beat == 0) rready_next = (cycle + 1 >= held_at);
       else rready_next = ready_draw(low_run);
       address_taken = 1'b0;
       aborted = 1'b0;
@@ -395,6 +500,7 @@ module thy_tb_axi_master
         if (!rst_n) begin
           aborted = 1'b1;
         end else begin
+          beat_offered = rvalid && !rready;
           if (rvalid && rready) begin
             read_beat_t seen;
 
@@ -413,14 +519,16 @@ module thy_tb_axi_master
             taken         = cycle;
           end
 
-          // Check that the held last beat waits on the testbench alone
-          if (held_response != NO_CYCLE && cycle + 1 == held_response
-              && !(rvalid && !rready && beats.size() == int'(len)))
-            hold_problem = "last R beat not offered by the cycle before its hold ended";
+          // Check that the held beat waits on the testbench alone
+          if (held_beat != NO_BEAT && cycle + 1 == held_at
+              && !(rvalid && !rready && beats.size() == held_beat))
+            hold_problem = (held_beat == int'(len))
+                ? "last R beat not offered by the cycle before its hold ended"
+                : $sformatf("R beat %0d not offered by the cycle before its hold ended", held_beat);
 
           if (complete) rready_next = 1'b1;
-          else if (held_response != NO_CYCLE && beats.size() == int'(len))
-            rready_next = (cycle + 1 >= held_response);
+          else if (held_beat != NO_BEAT && beats.size() == held_beat)
+            rready_next = (cycle + 1 >= held_at);
           else rready_next = ready_draw(low_run);
         end
       end
@@ -428,10 +536,24 @@ module thy_tb_axi_master
       if (aborted) begin
         $display("thy_tb: read burst at %06h cut by reset after %0d of %0d R beats", addr,
                  beats.size(), int'(len) + 1);
+
+        // A read is in its data phase while an R beat waits on rready, and the last is the response
+        if (cut_expected != CUT_NONE)
+          check_cut(cut_expected, cut_expected_beats,
+                    !address_taken ? CUT_ADDRESS
+                    : !beat_offered ? (beats.size() == 0 ? CUT_TAKEN : CUT_GAP)
+                    : beats.size() == int'(len) ? CUT_RESPONSE : CUT_DATA,
+                    beats.size());
+        cut_expected = CUT_NONE;
         recover();
         held_response = NO_CYCLE;
+        held_beat = NO_BEAT;
       end
     end
+
+    if (cut_expected != CUT_NONE)
+      cut_problem = $sformatf("burst not cut by reset, expected %s",
+                              phase_text(cut_expected, cut_expected_beats));
 
     arvalid_next = 1'b0;
     rready_next = 1'b1;
