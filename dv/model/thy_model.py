@@ -925,6 +925,10 @@ class Block:
         for command in cut:
             command.args[5], command.args[6] = command.original
             command.holds = {}
+
+        # A retry still waiting from an earlier reset waits for this one to end too
+        if not cut and self.axi_retry is not None:
+            cut = self.axi_retry[1]
         self.axi_retry = (t + length + 1, cut) if cut else None
         self.axi_known_busy = self.axi_busy_until = self.axi_pair_until = -1
         for event in self.frames:
