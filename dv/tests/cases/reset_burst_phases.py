@@ -128,7 +128,7 @@ def refused_phases(plan, start):
         apply = plan.reenable(first + 2)
         enabled = plan.traffic(max(apply + 2, plan.beat_free), 1, SPACING)[0]
         plan.marks[name].update(orphan=orphan, enabled=enabled)
-        cycle = max(enabled.cycle + SPACING, plan.axi_free)
+        cycle = max(enabled.cycle + max(SPACING, params.l1 + 60), plan.axi_free)
     return cycle
 
 
