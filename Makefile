@@ -47,9 +47,12 @@ TARGETS := $(BUILD)/targets
 all: lint test elab
 
 # Lint every shipped build, and the layout wrappers at the builds they are laid out at
-WRAPPERS := $(basename $(notdir $(wildcard syn/pnr/thy_*_flat.sv)))
+ALL_WRAPPERS := $(basename $(notdir $(wildcard syn/pnr/thy_*_flat.sv)))
+COIN_WRAPPERS := $(filter thy_coin_%,$(ALL_WRAPPERS))
+HIST_WRAPPERS := $(filter thy_hist_%,$(ALL_WRAPPERS))
+WRAPPERS := $(filter-out $(COIN_WRAPPERS) $(HIST_WRAPPERS),$(ALL_WRAPPERS))
 
-lint: $(addprefix lint-,$(BUILDS)) lint-wrappers lint-coin lint-hist
+lint: $(addprefix lint-,$(BUILDS)) lint-wrappers lint-coin lint-coin-wrappers lint-hist lint-hist-wrappers
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: verilator $*"
@@ -65,6 +68,24 @@ lint-wrappers:
 	    -f rtl/thy.f $(MACROS) syn/pnr/$(top).sv --top-module $(top); \
 	  slang --std=1800-2017 -q $(addprefix -D,$(DEFS_$(build))) -f rtl/thy.f $(MACROS) syn/pnr/$(top).sv --top $(top);))
 	@echo "lint: PASS wrappers"
+
+.PHONY: lint-coin-wrappers lint-hist-wrappers
+
+lint-coin-wrappers:
+	@set -e; $(foreach top,$(COIN_WRAPPERS), \
+	  echo "lint: $(top) layout"; \
+	  verilator --lint-only -Wall lint/coin.vlt syn/pnr/wrappers.vlt $(addprefix +define+,$(COIN_DEFS_layout)) \
+	    -f rtl/thy_coin.f $(COIN_MACROS) syn/pnr/$(top).sv --top-module $(top); \
+	  slang --std=1800-2017 -q $(addprefix -D,$(COIN_DEFS_layout)) -f rtl/thy_coin.f $(COIN_MACROS) syn/pnr/$(top).sv --top $(top);)
+	@echo "lint: PASS coincidence processor wrappers"
+
+lint-hist-wrappers:
+	@set -e; $(foreach build,default small wide,$(foreach top,$(HIST_WRAPPERS), \
+	  echo "lint: $(top) $(build)"; \
+	  verilator --lint-only -Wall lint/hist.vlt syn/pnr/wrappers.vlt $(addprefix +define+,$(HIST_DEFS_$(build))) \
+	    -f rtl/thy_hist.f $(HIST_MACROS) syn/pnr/$(top).sv --top-module $(top); \
+	  slang --std=1800-2017 -q $(addprefix -D,$(HIST_DEFS_$(build))) -f rtl/thy_hist.f $(HIST_MACROS) syn/pnr/$(top).sv --top $(top);))
+	@echo "lint: PASS histogrammer wrappers"
 
 # Lint every coincidence processor build with its bound checkers
 lint-coin: $(addprefix lint-coin-,$(COIN_BUILDS))
@@ -225,19 +246,25 @@ synth-hist:
 	@set -o pipefail; python3 syn/report.py $(SYNTH_WORK) WC --design thy_hist_top --sta $(HIST_STA) \
 	  | tee $(SYNTH_WORK)/report_thy_hist_top.txt
 
-# Lay out every unit in the README's layout table and the coincidence
-# processor at its layout build, two runs at a time, outside CI
+# Lay out every unit of the three blocks, two runs at a time, outside CI
 PNR_WORK ?= $(abspath $(BUILD))/pnr
 PNR_RUNS := knn_default ctrl_default coarse_default time_default ref_default dist_small ingest_default norm_small
-COIN_PNR_RUNS := coin_layout
+COIN_PNR_RUNS := coin_in_layout coin_store_layout coin_merge_layout coin_prompt_layout coin_delay_layout coin_ctrl_layout
+HIST_PNR_RUNS := hist_in_default hist_geom_default hist_lor_small hist_addr_default hist_rmw_wide hist_clear_default \
+                 hist_axi_default hist_ctrl_default
+ALL_PNR_RUNS := $(PNR_RUNS) $(COIN_PNR_RUNS) $(HIST_PNR_RUNS)
 
-.PHONY: $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS))
+# Runs whose detailed routing needs more than about 9 GB route one at a time
+PNR_HEAVY := ref_default ingest_default norm_small hist_lor_small hist_axi_default
+route_lock = $(if $(filter $(1),$(PNR_HEAVY)),THY_ROUTE_LOCK=$(PNR_WORK)/route.lock)
+
+.PHONY: $(addprefix pnr-,$(ALL_PNR_RUNS))
 
 # Judge by each run's verdict line alone: PASS passes, and FAIL or no line fails
 pnr:
-	@$(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(PNR_RUNS) $(COIN_PNR_RUNS)); \
+	@mkdir -p $(PNR_WORK); $(MAKE) --no-print-directory -k -j2 $(addprefix pnr-,$(ALL_PNR_RUNS)); \
 	status=0; \
-	for run in $(PNR_RUNS) $(COIN_PNR_RUNS); do \
+	for run in $(ALL_PNR_RUNS); do \
 	  line=$$(grep -s '^verdict: verdict ' $(PNR_WORK)/$$run/verdict.txt | tail -n 1); \
 	  case "$$line" in \
 	    "verdict: verdict PASS") echo "pnr: $$run PASS" ;; \
@@ -248,12 +275,19 @@ pnr:
 	exit $$status
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
-	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
+	@mkdir -p $(PNR_WORK); FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 $(call route_lock,$*) \
+	  syn/pnr/run.sh thy_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
 	  "$(DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/$*
 
-# The coincidence processor has flat ports, so its top is laid out without a wrapper
 $(addprefix pnr-,$(COIN_PNR_RUNS)): pnr-coin_%:
-	@FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 syn/pnr/run.sh thy_coin_top $* "$(COIN_DEFS_$*)" $(PNR_WORK)/coin_$*
+	@mkdir -p $(PNR_WORK); FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 $(call route_lock,coin_$*) \
+	  syn/pnr/run.sh thy_coin_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
+	  "$(COIN_DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/coin_$*
+
+$(addprefix pnr-,$(HIST_PNR_RUNS)): pnr-hist_%:
+	@mkdir -p $(PNR_WORK); FLOW_HOME=$(FLOW_HOME) NUM_CORES=3 $(call route_lock,hist_$*) \
+	  syn/pnr/run.sh thy_hist_$(word 1,$(subst _, ,$*))_flat $(word 2,$(subst _, ,$*)) \
+	  "$(HIST_DEFS_$(word 2,$(subst _, ,$*)))" $(PNR_WORK)/hist_$*
 
 # Gate-level smoke test and reset check of the make synth and make synth-coin
 # netlists, outside CI. Both blocks run even when the first fails.

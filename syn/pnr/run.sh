@@ -19,13 +19,31 @@ rm -f "$work/verdict.txt"
 # Run the flow from synthesis to the final report
 # Drop the caller's make flags, because the flow's rules for its side-effect
 # files (2_1_floorplan.sdc and others) fail under -j and -k.
+flow() {
+  TMPDIR=/tmp TERM=xterm env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$flow" \
+    DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
+    THY_DESIGN="$design" THY_DEFS="$defines" "$@"
+}
+
+# Take turns at detailed routing where THY_ROUTE_LOCK names a lock file,
+# because two large detailed routes at once outgrow a 24 GB machine
+run_flow() {
+  if [ -z "${THY_ROUTE_LOCK:-}" ]; then
+    flow finish
+    return
+  fi
+  flow grt || return
+  echo "pnr: $design waiting for $THY_ROUTE_LOCK before detailed routing"
+  exec 9>"$THY_ROUTE_LOCK"
+  flock 9
+  flow finish
+}
+
 echo "pnr: $design at the $build build in $work"
 start=$(date +%s)
 set +e
-TMPDIR=/tmp TERM=xterm env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make --no-print-directory -C "$flow" \
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="$cores" \
-  THY_DESIGN="$design" THY_DEFS="$defines" finish 2>&1 |
-  tee "$work/flow.log" | sed -un "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p"
+run_flow 2>&1 |
+  tee "$work/flow.log" | sed -un -e "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p" -e "/^pnr: /p"
 status=${PIPESTATUS[0]}
 set -e
 echo "pnr: flow exit $status after $(( ($(date +%s) - start) / 60 )) min, log in $work/flow.log"
