@@ -43,7 +43,7 @@ echo "pnr: $design at the $build build in $work"
 start=$(date +%s)
 set +e
 run_flow 2>&1 |
-  tee "$work/flow.log" | sed -un -e "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p" -e "/^pnr: /p"
+  tee "$work/flow.log" | sed -un -e "s/^Running .*, stage \(.*\)/pnr: $design stage \1/p;t" -e "/^pnr: /p"
 status=${PIPESTATUS[0]}
 set -e
 echo "pnr: flow exit $status after $(( ($(date +%s) - start) / 60 )) min, log in $work/flow.log"
