@@ -34,7 +34,7 @@ module thy_coin_delay
                                     input logic [TIME_W-1:0] time_b);
     logic [TIME_W-1:0] difference;
     difference = time_a - time_b;
-    return !difference[TIME_W-1] && (difference != '0);
+    return !difference[TIME_W-1] && (time_a != time_b);
   endfunction
 
   // Delay plus window, settled long before the first opener after a write
