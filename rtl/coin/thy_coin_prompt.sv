@@ -20,7 +20,7 @@ module thy_coin_prompt
                                     input logic [TIME_W-1:0] time_b);
     logic [TIME_W-1:0] difference;
     difference = time_a - time_b;
-    return !difference[TIME_W-1] && (difference != '0);
+    return !difference[TIME_W-1] && (time_a != time_b);
   endfunction
 
   // Open group
