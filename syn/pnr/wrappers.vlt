@@ -7,3 +7,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/thy_*_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/coin/thy_coin_*_if.sv"
 // The delayed unit's placed time feeds only its bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/coin/thy_coin_delay.sv" -match "*placed_time*"
+
+// Histogrammer units
+// A unit laid out alone leaves the link fields that only its neighbours use undriven or unused
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/thy_hist_*_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/hist/thy_hist_*_if.sv"
