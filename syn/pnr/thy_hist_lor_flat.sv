@@ -3,35 +3,35 @@
 module thy_hist_lor_flat
   import thy_hist_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic        [        ANGLES_W-1:0]              cfg_angles,
-    input  logic        [        RADIAL_W-1:0]              cfg_radial,
-    input  logic        [         SCALE_W-1:0]              cfg_radial_scale,
-    input  logic signed [        CENTER_W-1:0]              cfg_radial_center,
-    input  logic        [         RINGS_W-1:0]              cfg_rings,
-    input  logic signed [          ZMIN_W-1:0]              cfg_z_min,
-    input  logic        [         SCALE_W-1:0]              cfg_ring_scale,
-    input  logic        [      TOF_BINS_W-1:0]              cfg_tof_bins,
-    input  logic        [         SCALE_W-1:0]              cfg_tof_scale,
-    input  logic signed [        CENTER_W-1:0]              cfg_tof_center,
-    input  logic        [         SCALE_W-1:0]              cfg_tof_dt_scale,
-    input  logic                                            cfg_plane_write,
-    input  logic        [   PLANE_INDEX_W-1:0]              cfg_plane_index,
-    input  logic signed [  PLANE_OFFSET_W-1:0]              cfg_plane_offset,
-    input  logic                                            cfg_plane_valid,
-    input  logic                                            point_valid,
-    input  cause_e                                          point_cause,
-    input  logic                                            point_bank,
-    input  logic                                            point_kind,
-    input  logic signed [            DT_W-1:0]              point_dt,
-    input  point_t                                          point_a,
-    input  point_t                                          point_b,
-    output logic                                            bin_valid,
-    output cause_e                                          bin_cause,
-    output logic                                            bin_bank,
-    output bin_t                                            bin_bin,
-    output logic        [           BANKS-1:0][OUTSTANDING_W-1:0] count_lor_held
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic        [      ANGLES_W-1:0]                    cfg_angles,
+    input  logic        [      RADIAL_W-1:0]                    cfg_radial,
+    input  logic        [       SCALE_W-1:0]                    cfg_radial_scale,
+    input  logic signed [      CENTER_W-1:0]                    cfg_radial_center,
+    input  logic        [       RINGS_W-1:0]                    cfg_rings,
+    input  logic signed [        ZMIN_W-1:0]                    cfg_z_min,
+    input  logic        [       SCALE_W-1:0]                    cfg_ring_scale,
+    input  logic        [    TOF_BINS_W-1:0]                    cfg_tof_bins,
+    input  logic        [       SCALE_W-1:0]                    cfg_tof_scale,
+    input  logic signed [      CENTER_W-1:0]                    cfg_tof_center,
+    input  logic        [       SCALE_W-1:0]                    cfg_tof_dt_scale,
+    input  logic                                                cfg_plane_write,
+    input  logic        [ PLANE_INDEX_W-1:0]                    cfg_plane_index,
+    input  logic signed [PLANE_OFFSET_W-1:0]                    cfg_plane_offset,
+    input  logic                                                cfg_plane_valid,
+    input  logic                                                point_valid,
+    input  cause_e                                              point_cause,
+    input  logic                                                point_bank,
+    input  logic                                                point_kind,
+    input  logic signed [          DT_W-1:0]                    point_dt,
+    input  point_t                                              point_a,
+    input  point_t                                              point_b,
+    output logic                                                bin_valid,
+    output cause_e                                              bin_cause,
+    output logic                                                bin_bank,
+    output bin_t                                                bin_bin,
+    output logic        [         BANKS-1:0][OUTSTANDING_W-1:0] count_lor_held
 );
 
   thy_hist_cfg_if cfg ();
@@ -75,10 +75,10 @@ module thy_hist_lor_flat
   );
 
   // Bins and held records out
-  assign bin_valid         = bin.valid;
-  assign bin_cause         = bin.cause;
-  assign bin_bank          = bin.bank;
-  assign bin_bin           = bin.bin;
-  assign count_lor_held    = count.lor_held;
+  assign bin_valid      = bin.valid;
+  assign bin_cause      = bin.cause;
+  assign bin_bank       = bin.bank;
+  assign bin_bin        = bin.bin;
+  assign count_lor_held = count.lor_held;
 
 endmodule

@@ -9,6 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/coin/thy_coin_*_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/coin/thy_coin_delay.sv" -match "*placed_time*"
 
 // Histogrammer units
-// A unit laid out alone leaves the link fields that only its neighbours use undriven or unused
+// A unit laid out alone leaves the link fields that only its neighbours read unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/hist/thy_hist_*_if.sv"
-lint_off -rule UNDRIVEN -file "*rtl/hist/thy_hist_*_if.sv"
