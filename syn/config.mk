@@ -99,3 +99,9 @@ export HOLD_SLACK_MARGIN = 5
 THY_GRT_HOLD_MARGIN_thy_ingest_flat = 25
 export THY_GRT_HOLD_MARGIN = $(THY_GRT_HOLD_MARGIN_$(THY_DESIGN))
 export PRE_GLOBAL_ROUTE_TCL = $(if $(THY_GRT_HOLD_MARGIN),$(THY_ROOT)/syn/pnr/grt_hold_margin.tcl)
+
+# Histogrammer units
+# thy_hist_in: 549 cells and 465 ports, the 256-bit record stream among them.
+# The core that 40 % gives is too short on its edges for the pins, so the
+# unit is placed at 15 %.
+THY_UTILIZATION_thy_hist_in_flat = 15
