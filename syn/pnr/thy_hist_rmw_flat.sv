@@ -3,48 +3,47 @@
 module thy_hist_rmw_flat
   import thy_hist_pkg::*;
 (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic                                      update_valid,
-    output logic                                      update_ready,
-    input  logic                                      update_bank,
-    input  logic                                      update_kind,
-    input  logic [ WORD_W-1:0]                        update_word,
-    input  logic [ LANE_W-1:0]                        update_lane,
-    output logic                                      mem_read_valid,
-    input  logic                                      mem_read_ready,
-    output logic [ENTRY_W-1:0]                        mem_read_id,
-    output logic [ WORD_W-1:0]                        mem_read_word,
-    output logic                                      mem_write_valid,
-    input  logic                                      mem_write_ready,
-    output logic [ENTRY_W-1:0]                        mem_write_id,
-    output logic [ WORD_W-1:0]                        mem_write_word,
-    output logic [ DATA_W-1:0]                        mem_write_data,
-    input  logic                                      mem_rvalid,
-    output logic                                      mem_rready,
-    input  logic [ENTRY_W-1:0]                        mem_rid,
-    input  logic [ DATA_W-1:0]                        mem_rdata,
-    input  logic                                      mem_rerror,
-    input  logic                                      mem_bvalid,
-    input  logic [ENTRY_W-1:0]                        mem_bid,
-    input  logic                                      mem_berror,
-    output logic                                      count_binned,
-    output logic                                      count_binned_bank,
-    output logic                                      count_binned_kind,
-    output logic                                      count_written,
-    output logic                                      count_written_bank,
-    output logic [RETIRE_W-1:0]                       count_written_amount,
-    output logic                                      count_saturated,
-    output logic                                      count_saturated_bank,
-    output logic [RETIRE_W-1:0]                       count_saturated_amount,
-    output logic                                      count_lost_read,
-    output logic                                      count_lost_read_bank,
-    output logic [RETIRE_W-1:0]                       count_lost_read_amount,
-    output logic                                      count_lost_write,
-    output logic                                      count_lost_write_bank,
-    output logic [RETIRE_W-1:0]                       count_lost_write_amount,
-    output logic                                      count_table_empty,
-    output logic [  BANKS-1:0][OUTSTANDING_W-1:0]     count_table_held
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 update_valid,
+    output logic                 update_ready,
+    input  logic                 update_bank,
+    input  logic                 update_kind,
+    input  logic [ WORD_W-1:0]   update_word,
+    input  logic [ LANE_W-1:0]   update_lane,
+    output logic                 mem_read_valid,
+    input  logic                 mem_read_ready,
+    output logic [ENTRY_W-1:0]   mem_read_id,
+    output logic [ WORD_W-1:0]   mem_read_word,
+    output logic                 mem_write_valid,
+    input  logic                 mem_write_ready,
+    output logic [ENTRY_W-1:0]   mem_write_id,
+    output logic [ WORD_W-1:0]   mem_write_word,
+    output logic [ DATA_W-1:0]   mem_write_data,
+    input  logic                 mem_rvalid,
+    output logic                 mem_rready,
+    input  logic [ENTRY_W-1:0]   mem_rid,
+    input  logic [ DATA_W-1:0]   mem_rdata,
+    input  logic                 mem_rerror,
+    input  logic                 mem_bvalid,
+    input  logic [ENTRY_W-1:0]   mem_bid,
+    input  logic                 mem_berror,
+    output logic                 count_binned,
+    output logic                 count_binned_bank,
+    output logic                 count_binned_kind,
+    output logic                 count_written,
+    output logic                 count_written_bank,
+    output logic [RETIRE_W-1:0]  count_written_amount,
+    output logic                 count_saturated,
+    output logic                 count_saturated_bank,
+    output logic [RETIRE_W-1:0]  count_saturated_amount,
+    output logic                 count_lost_read,
+    output logic                 count_lost_read_bank,
+    output logic [RETIRE_W-1:0]  count_lost_read_amount,
+    output logic                 count_lost_write,
+    output logic                 count_lost_write_bank,
+    output logic [RETIRE_W-1:0]  count_lost_write_amount,
+    output logic                 count_table_empty
 );
 
   thy_hist_update_if update ();
@@ -87,7 +86,7 @@ module thy_hist_rmw_flat
   assign mem_write_data     = mem.write_data;
   assign mem_rready         = mem.rready;
 
-  // Counted events out
+  // Counted events out, without the held increments that only the checkers read
   assign count_binned            = count.binned;
   assign count_binned_bank       = count.binned_bank;
   assign count_binned_kind       = count.binned_kind;
@@ -104,6 +103,5 @@ module thy_hist_rmw_flat
   assign count_lost_write_bank   = count.lost_write_bank;
   assign count_lost_write_amount = count.lost_write_amount;
   assign count_table_empty       = count.table_empty;
-  assign count_table_held        = count.table_held;
 
 endmodule
