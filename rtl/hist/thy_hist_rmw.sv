@@ -301,6 +301,21 @@ module thy_hist_rmw
   assign b_okay = mem.bvalid && !mem.berror;
   assign b_error = mem.bvalid && mem.berror;
 
+  // Check the head against the responding entries alone
+  // A word has at most one busy entry, so the head is taken on the entry of a
+  // response exactly when it matches that entry below the lane limit. This
+  // keeps the table's ready and an adder off the path from the update to the
+  // lost amounts, which missed setup at the unit's outputs.
+  logic                read_hit;
+  logic                write_hit;
+  logic [RETIRE_W-1:0] lost_read_held;
+  logic [RETIRE_W-1:0] lost_write_held;
+
+  assign read_hit = update.valid && match[mem.rid] && !lane_full[mem.rid];
+  assign write_hit = update.valid && match[mem.bid] && !lane_full[mem.bid];
+  assign lost_read_held = count_sum_q[mem.rid];
+  assign lost_write_held = count_sum_q[mem.bid] + kept_q[mem.bid] + saturated_q[mem.bid];
+
   assign count.written = b_okay;
   assign count.written_bank = bank_q[mem.bid];
   assign count.written_amount = kept_q[mem.bid];
@@ -309,11 +324,10 @@ module thy_hist_rmw
   assign count.saturated_amount = saturated_q[mem.bid];
   assign count.lost_read = r_error;
   assign count.lost_read_bank = bank_q[mem.rid];
-  assign count.lost_read_amount = count_sum_q[mem.rid] + RETIRE_W'(hit_at[mem.rid]);
+  assign count.lost_read_amount = read_hit ? lost_read_held + 1'b1 : lost_read_held;
   assign count.lost_write = b_error;
   assign count.lost_write_bank = bank_q[mem.bid];
-  assign count.lost_write_amount = count_sum_q[mem.bid] + kept_q[mem.bid] + saturated_q[mem.bid]
-      + RETIRE_W'(hit_at[mem.bid]);
+  assign count.lost_write_amount = write_hit ? lost_write_held + 1'b1 : lost_write_held;
 
   assign count.table_empty = !(|busy);
 
