@@ -292,6 +292,23 @@ module thy_hist_rmw
     end
   end
 
+  // Keep each count plus one in its own register
+  // Synthesis folds a choice between a count and the count plus one into a
+  // carry chain behind the late hit. The lost amounts choose between two
+  // registers instead.
+  logic [PENDING-1:0][TOTAL_W-1:0] count_plus_q;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < int'(PENDING); entry++) begin
+      if (allocate_at[entry]) begin
+        count_plus_q[entry] <= TOTAL_W'(2);
+      end else if (issue_at[entry] || hit_at[entry]) begin
+        count_plus_q[entry] <= (issue_at[entry] ? '0 : count_sum_q[entry])
+            + TOTAL_W'(hit_at[entry]) + 1'b1;
+      end
+    end
+  end
+
   // Retire events, in the cycle of the response
   logic r_error;
   logic b_okay;
@@ -309,12 +326,28 @@ module thy_hist_rmw
   logic                read_hit;
   logic                write_hit;
   logic [RETIRE_W-1:0] lost_read_held;
+  logic [RETIRE_W-1:0] lost_read_plus;
   logic [RETIRE_W-1:0] lost_write_held;
+  logic [RETIRE_W-1:0] lost_write_plus;
 
   assign read_hit = update.valid && match[mem.rid] && !lane_full[mem.rid];
   assign write_hit = update.valid && match[mem.bid] && !lane_full[mem.bid];
   assign lost_read_held = count_sum_q[mem.rid];
-  assign lost_write_held = count_sum_q[mem.bid] + kept_q[mem.bid] + saturated_q[mem.bid];
+  assign lost_read_plus = count_plus_q[mem.rid];
+
+  // Add each entry's totals ahead of the B response's entry select
+  logic [PENDING-1:0][RETIRE_W-1:0] write_held;
+  logic [PENDING-1:0][RETIRE_W-1:0] write_plus;
+
+  always_comb begin
+    for (int entry = 0; entry < int'(PENDING); entry++) begin
+      write_held[entry] = count_sum_q[entry] + kept_q[entry] + saturated_q[entry];
+      write_plus[entry] = count_plus_q[entry] + kept_q[entry] + saturated_q[entry];
+    end
+  end
+
+  assign lost_write_held = write_held[mem.bid];
+  assign lost_write_plus = write_plus[mem.bid];
 
   assign count.written = b_okay;
   assign count.written_bank = bank_q[mem.bid];
@@ -324,10 +357,10 @@ module thy_hist_rmw
   assign count.saturated_amount = saturated_q[mem.bid];
   assign count.lost_read = r_error;
   assign count.lost_read_bank = bank_q[mem.rid];
-  assign count.lost_read_amount = read_hit ? lost_read_held + 1'b1 : lost_read_held;
+  assign count.lost_read_amount = read_hit ? lost_read_plus : lost_read_held;
   assign count.lost_write = b_error;
   assign count.lost_write_bank = bank_q[mem.bid];
-  assign count.lost_write_amount = write_hit ? lost_write_held + 1'b1 : lost_write_held;
+  assign count.lost_write_amount = write_hit ? lost_write_plus : lost_write_held;
 
   assign count.table_empty = !(|busy);
 
