@@ -93,10 +93,12 @@ export CTS_ARGS = $(THY_CTS_ARGS_$(THY_DESIGN))
 export SETUP_SLACK_MARGIN = 20
 export HOLD_SLACK_MARGIN = 5
 
-# thy_ingest: detailed routing takes up to 18 ps of hold slack from the paths
-# into the write ports of the queue macros, so the repair after global routing
-# works to a 25 ps hold margin (syn/pnr/grt_hold_margin.tcl).
+# thy_ingest and thy_coin_store_flat: detailed routing takes up to 18 ps of
+# hold slack from the paths into the write ports of the register-file macros,
+# so the repair after global routing works to a 25 ps hold margin
+# (syn/pnr/grt_hold_margin.tcl).
 THY_GRT_HOLD_MARGIN_thy_ingest_flat = 25
+THY_GRT_HOLD_MARGIN_thy_coin_store_flat = 25
 export THY_GRT_HOLD_MARGIN = $(THY_GRT_HOLD_MARGIN_$(THY_DESIGN))
 export PRE_GLOBAL_ROUTE_TCL = $(if $(THY_GRT_HOLD_MARGIN),$(THY_ROOT)/syn/pnr/grt_hold_margin.tcl)
 
