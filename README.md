@@ -126,100 +126,71 @@ about 5 to 6 mm from the first site whichever search is used.
 
 ### Layout
 
-`make pnr` runs the stock OpenROAD flow from one config (`syn/config.mk`) and
-one SDC (`syn/constraints.sdc`) on each unit alone, because the whole block is
-far past 40,000 cells. A unit with interface ports is wrapped by a thin
-flat-port module in `syn/pnr/`, and `syn/pnr/verdict.py` reads the flow's
-reports, times the routed design again at the WC and BC corners, and prints a
-verdict per run. Units under about 40,000 cells run at the default build, and
-larger ones (`thy_dist` and `thy_norm`) at the small build. A run passes with
-every net routed, no router DRC violation and no negative setup or hold slack
-at either corner at 384 MHz. Every port has a minimum and a maximum delay (5 %
-and 30 % of the period). A unit's ports that are the block's own ports are
-timed as in the block, against a virtual clock at the clock edge. Its other
-ports are given against a virtual clock whose latency `syn/config.mk` sets per
-unit. That latency is 0 for every unit except `thy_ref`, whose pattern,
-address, table and load links are referenced to 650 ps, inside the clock
-insertion delay that unit's clock tree measured, because the units at their
-other end sit on the same tree. The AXI4 load port and the reset of `thy_ref`
-are the block's own ports and are timed at the clock edge. `make pnr` prints
-each run's verdict and fails when a verdict is FAIL or missing. It fails
-today, because `thy_ref` and the coincidence processor have no passing run
-(see the known issues of each block). The figures below are worst slacks in
-picoseconds, with total negative slack 0 in every run that passes.
+`make pnr` lays out every unit of the three blocks alone, because each block
+is far past 40,000 cells. It runs the stock OpenROAD flow from one config
+(`syn/config.mk`) and one SDC (`syn/constraints.sdc`) on 22 unit runs, two at
+a time. A unit with interface ports is wrapped by a thin flat-port module in
+`syn/pnr/`, and `syn/pnr/verdict.py` reads the flow's reports, times the
+routed design again at the WC and BC corners, and prints a verdict per run. A
+run passes with every net routed, no router DRC violation and no negative
+setup or hold slack at either corner at 384 MHz. `make pnr` prints each run's
+verdict and fails when a verdict is FAIL or missing.
 
-| Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Result |
-|---|---|---|---|---|---|---|---|
-| `thy_knn` | default | 9,561 / 10,764 | none | 0 | +322.0 / +43.1 | +1114.2 / +16.0 | pass |
-| `thy_ctrl` | default | 7,233 / 7,925 | none | 0 | +318.0 / +22.7 | +673.1 / +7.8 | pass |
-| `thy_coarse` | default | 1,409 / 2,316 | 2 `fakeram7_2048x39` | 0 | +1113.4 / +59.0 | +1502.6 / +3.6 | pass |
-| `thy_dist` | small | 23,344 / 25,399 | none | 0 | +313.6 / +56.5 | +804.2 / +3.9 | pass |
-| `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | pass (fourth run, hold repair after global routing to 25 ps) |
-| `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | pass |
-| `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | pass |
-| `thy_ref` | default | 31,644 | 32 `fakeram7_256x256` | | | | missed. The eighth run, the first with the AXI4 load port and the reset timed at the clock edge as in the block, ended clock-tree synthesis at WC setup +55.0 / hold -601.6 ps and BC setup +526.8 / hold -493.4 ps (placement parasitics), every failing endpoint a flop behind an `s_axi` input or `rst_n`. Global routing placed every net with no overflow, and its hold repair took the worst hold slack of both corners from -334.8 to -211.9 ps (TNS -78,916 to -59,076 ps) in its first 120 iterations, at about four a minute, so the run was stopped there without a verdict. The first seven runs timed those ports at 650 ps, and their best figures (see the known issues) do not show the block's contract |
+Units under about 40,000 cells run at the default build, and larger ones at a
+smaller shipped build (`thy_dist` and `thy_norm` at the small build). Every
+port has a minimum and a maximum delay of 5 % and 30 % of the period. A unit's
+ports that are the block's own ports are timed against a virtual clock at the
+clock edge, as in the block. Its other ports are given against a virtual
+clock whose latency `syn/config.mk` sets per unit. That latency is 0 for
+every unit except `thy_ref`, whose pattern, address, table and load links are
+referenced to 650 ps, inside the clock insertion delay that unit's clock tree
+measured, because the units at their other end sit on the same tree. The
+AXI4 load port and the reset of `thy_ref` are the block's own ports and are
+timed at the clock edge.
 
-The `thy_knn` run used a hold repair margin of 20 ps, and the later runs use
-5 ps, because a 20 ps margin sent the hold repair of `thy_ctrl` into its
-buffer limit. The `thy_knn`, `thy_ctrl`, `thy_coarse` and `thy_dist` runs were
-made before the port delays moved to the virtual clock. With its latency at 0
-the constraints are the same, and timing the routed `thy_knn`, `thy_ctrl` and
-`thy_coarse` again with the new SDC gave the same slacks. The seven passing runs
-were also made before the SDC split off the block's own ports. For a unit with
-none listed the file gives the same constraints as before: on each of the
-seven units' ports (a netlist of the ports alone), OpenSTA writes identical
-constraints from the old and the new file. Their routed databases are not
-kept, so they were not timed again with the new file. The `thy_knn`,
-`thy_coarse` and `thy_ingest` runs and the first seven `thy_ref` runs were
-made on the RTL before its last changes, which reset a few more control registers in coarse, knn and the
-queue and let the load port take an AW and an AR in the same cycle. The
-`thy_norm` run was resumed from its global route after the memory ran short,
-and its flow time (111 minutes) is the sum of the two parts. The `thy_time`
-run is its third. The first two, on a square core at 25 % utilization, needed
-13.8 GB in detailed routing and were stopped by the memory limit. Its core is
-now twice as tall as it is wide at 45 %, and detailed routing took 79 minutes
-and 8.8 GB.
+The runs listed in `PNR_HEAVY` of the Makefile (`thy_ref`, `thy_ingest`,
+`thy_norm`, and the histogrammer's `thy_hist_lor` and `thy_hist_axi`) need 11
+to 15 GB in detailed routing, so they take turns at it through a lock file in
+the run folder, while the other runs go on. On a machine with 8 cores and 24
+GB, a run takes 30 to 110 minutes, and the whole of `make pnr` most of a day.
+You can run one unit with `make pnr-RUN`, for example `make pnr-knn_default`.
 
-The `thy_ingest` run and the first seven `thy_ref` runs were made on the RTL
-before its literal widths were named. The eighth `thy_ref` run
-(`make pnr-ref_default`) is on the committed RTL. `eqy` proved that change equivalent for every changed unit
-at the small build and for `thy_ingest` at the default build, while the proof
-of `thy_ref` at the default build did not finish. The third `thy_ingest` run repaired hold to 15 ps for
-that unit alone and missed BC hold by 3.1 ps (TNS -15.8) on a path from a
-calibration flop into a queue macro's write port, after detailed routing took
-about 18 ps of hold slack from such paths. The fourth keeps the 5 ps margin
-and repairs hold to 25 ps after global routing, which `syn/config.mk` sets for
-`thy_ingest` alone, and passes (95 minutes, 11.0 GB). The third `thy_ref` run,
-on the default floorplan with default clock-tree settings, stopped in detailed
-placement, because the macro placer left no rows for 473 port buffers at the
-core edge. The fourth places the 32 macros as an array of column pairs around
-pin channels (`syn/pnr/thy_ref_macros.tcl`) and clusters the macro clock
-sinks in pairs with a buffer every 80 um. Its hold repair after clock-tree
-synthesis closed at +5.0 ps with 9,922 buffers, and after global routing it
-showed setup +192 ps and hold -5.4 ps on 3 outputs, and it was stopped in
-detailed routing. The fifth added the 25 ps hold repair after global routing
-that passed `thy_ingest`. Against that margin several thousand macro
-write-data pins were short by up to 62 ps, and the repair fixed about one
-endpoint per step (the worst at -55.8 ps after 140 steps), so it was stopped
-as one that would not end in hours. The sixth repeated the fourth's settings
-and was stopped in global routing, because its detailed routing (about 12 GB)
-and the coincidence processor's (about 18 GB) could not share the machine.
-The first seven `thy_ref` runs referenced every port to 650 ps, the AXI4 load
-port and the reset included. Those two are the block's own ports, and the
-eighth run times them at the clock edge, where the block's inputs may change
-130 ps after the edge and the unit's flops see the clock 711 ps (BC) and
-975 ps (WC) after it. Every flop behind an `s_axi` input or `rst_n` therefore
-needs about 600 ps of added hold delay, some 45 `BUFx2` stages at BC. The
-flow's hold repair after clock-tree synthesis inserted 2,642 buffers and
-stopped at -625 ps. A second hold repair that may also use the platform's
-`HB*xp67` hold buffers was tried on that run's clock-tree database outside the
-flow (it is not in `syn/`). It fixed nearly every `s_axi` path and left
-the worst hold slack at -379 ps, on the flop that `rst_n` feeds directly (TNS
--907 ps in the repair's own count), but it broke WC setup
-by 94 ps, because it put its delay on the reset trunk that also reaches the
-`s_axi` ready and valid outputs. The specification holds those outputs low
-while `rst_n` is low, so `rst_n` reaches them through logic alone and must
-arrive within 992 ps at WC.
+The figures below are worst slacks in picoseconds, with total negative slack
+0 in every run that passes. Every engine run was made on the engine RTL that
+main holds. The runs of `thy_knn`, `thy_ctrl`, `thy_coarse`, `thy_dist` and
+`thy_time` were made before the layout script took its detailed-routing lock
+and before the companion blocks' unit runs joined `make pnr`, changes that
+leave the flow's steps for these units as they were, and were not run again
+after them.
+
+| Unit | Build | Cells, synthesis / layout | Macros | DRC | WC setup / hold | BC setup / hold | Flow time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|
+| `thy_knn` | default | 9,779 / 9,824 | none | 0 | +278.9 / +26.9 | +1075.2 / +3.4 | 43 min | pass |
+| `thy_ctrl` | default | 7,233 / 7,925 | none | 0 | +318.0 / +22.7 | +673.1 / +7.8 | 28 min | pass |
+| `thy_coarse` | default | 1,478 / 2,333 | 2 `fakeram7_2048x39` | 0 | +1093.7 / +62.1 | +1494.6 / +5.6 | 38 min | pass |
+| `thy_dist` | small | 23,344 / 25,399 | none | 0 | +313.6 / +56.5 | +804.2 / +3.9 | 72 min | pass |
+| `thy_ingest` | default | 25,231 / 34,724 | 12 `fakeregfile_128x64` | 0 | +82.0 / +94.9 | +564.7 / +4.1 | 104 min, 11.3 GB | pass |
+| `thy_norm` | small | 40,112 / 45,252 | none | 0 | +527.6 / +59.0 | +776.9 / +3.7 | 88 min, 14.7 GB | pass |
+| `thy_time` | default | 17,974 / 20,410 | 2 `fakeram7_2048x39` | 0 | +879.9 / +42.8 | +1387.0 / +2.0 | 99 min | pass |
+| `thy_ref` | default | 31,384 | 32 `fakeram7_256x256` | | | | | missed (see below) |
+
+Hold is repaired to a 5 ps margin
+after clock-tree synthesis, and `thy_ingest` repairs it to 25 ps after global
+routing (`syn/pnr/grt_hold_margin.tcl`), because detailed routing takes up to
+18 ps of hold slack from the paths into its queue macros. `thy_time` uses a
+core twice as tall as it is wide at 45 % utilization, on which detailed
+routing fits in 9 GB, and `thy_coarse` uses 20 % so that its 166.6 um tall
+table macros fit. `thy_ref` places its 32 macros as an array of column pairs
+around pin channels (`syn/pnr/thy_ref_macros.tcl`) and clusters their clock
+sinks in pairs with a buffer every 80 um.
+
+The `thy_ref` run misses hold on every flop behind the AXI4 load port
+(`s_axi_*`) and `rst_n`. Those inputs may change 130 ps after the clock edge,
+and the unit's clock tree over its macro array reaches the flops behind them
+711 ps (BC) to 975 ps (WC) after it, so each such path needs about 600 ps of
+added delay. The committed settings end clock-tree synthesis at about
+-600 ps of hold on those flops, and the flow's hold repair does not close that
+gap in hours. The known issues give the best figures.
 
 ### Known issues
 
@@ -292,10 +263,8 @@ This is release 1.0 of the coincidence processor. Every feature of the
 specification is built and runs in the top-level tests at five builds. The
 block has been through coverage, formal proofs, planted faults, synthesis at
 the default build and a gate-level run, and none of them has shown data
-corruption or a hang. Its layout is listed as a miss: three runs at the layout
-build reached detailed routing with positive slack at both corners, and none
-of them finished detailed routing within the machine's memory and a session's
-time (see the known issues).
+corruption or a hang. `make pnr` lays it out unit by unit at the layout
+build, and all six unit runs pass.
 
 ### Builds
 
@@ -331,9 +300,9 @@ otherwise, by the make target named in the row.
 | Line and branch coverage of the RTL over the top-level tests | 90 % each, every cover point hit | 100.00 % lines (786 of 786), 100.00 % branches (505 of 505), 64 of 64 cover points hit, 3 exclusions | `make coverage` |
 | Formal proofs at small sizes | every proof decided | 7 proof files, every one unbounded, the opener FIFO among them at `OPENER_DEPTH` 16, and their assertions quiet in Verilator over 200,000 random cycles | `make formal` |
 | Planted faults | 30, at most 2 waived | 30 drawn over the seven units: 26 killed by their drawn test and 4 caught by a catcher test, none waived | `make mutants` |
-| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +340.6 ps, TNS 0, from `WINDOW` through the opener rule to `pslverr`. The APB read word and address decode are registered in the setup cycle, so `prdata` comes from a flop (+1,665.4 ps) and `paddr` reaches no output. The worst register-to-register path has +351.1 ps, and the fast corner +847.8 ps. Before the read was registered the worst path was the read from `paddr` to `prdata` at +16.6 ps | `make synth` (`synth-coin`) |
-| Cells after synthesis, report total | | 322,063 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
-| Layout at 384 MHz, WC and BC corners, layout build | every net routed, 0 DRC, no negative slack | missed, no verdict after three runs. Best, the third run on the committed RTL: 65,285 cells after synthesis and 75,251 instances after placement, with 2 `fakeregfile_128x64`. After global routing, WC setup +11.7 / hold +59.5 ps and BC setup +459.0 / hold +5.0 ps, TNS 0. Detailed routing held 20 GB on three threads and went from 16,426 violations after its first pass (54 min) to 2,359 after its second (47 min), and was ended in its third pass when the session closed | `make pnr` (`pnr-coin_layout`) |
+| Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +345.9 ps, TNS 0, on a register path inside the store (fetch stream to fetch slot), and +562.7 ps at `pslverr`, which the opener rule feeds from `WINDOW`. The APB read word and address decode are registered in the setup cycle, so `prdata` comes from a flop and `paddr` reaches no output. The fast corner has +835.8 ps | `make synth` (`synth-coin`) |
+| Cells after synthesis, report total | | 326,708 with 24 `fakeregfile_128x64` macros | `make synth` (`synth-coin`) |
+| Unit layouts at 384 MHz, WC and BC corners, layout build | every run routed, 0 DRC, no negative slack | 6 of 6 unit runs pass (see the layout table) | `make pnr` |
 | Gate-level smoke test of the synthesized netlist | passes | passes on the 323,258-cell netlist of the RTL before the APB read was registered (not run again since): 40 of 40 records (36 prompt, 4 delayed), 414 register reads, both counter identities and the latency bound (worst margin 17 cycles) equal to the model, 3,017 cycles in about 17 min to build and run. This run used the testbench before its APB driver took a `pprot` and a reset mode per access, which leaves every existing case's stimulus the same | `make gls` (`gls-coin`) |
 | Control outputs known from reset, netlist started from X in Icarus | every one known | every one of the 51 (48 `s_axis_tready`, `m_axis_tvalid`, `pready`, `pslverr`) known at every clock edge, edges 1 to 8 in reset and 9 to 24 after it, on the same netlist | `make gls` (`gls-coin`) |
 
@@ -372,12 +341,38 @@ delayed unit free in every cycle, which can only add behaviour. Each property
 is also a concurrent assertion in `formal/thy_coin_prop_tb.sv`, which
 Verilator runs for 200,000 cycles of random stimulus at `OPENER_DEPTH` 16.
 
-`make synth-coin` gives 322,063 cells, 48,682 of them flip-flops, and 24
+`make synth-coin` gives 326,708 cells, 48,682 of them flip-flops, and 24
 `fakeregfile_128x64` macros. The port unit and the store are the largest
-parts, at an estimated 66,000 and 55,000 cells. The worst path at the slow
-corner runs from `WINDOW` through the opener rule check to `pslverr`
-(+340.6 ps), and the worst register-to-register path has +351.1 ps. Synthesis
-takes about 40 minutes.
+parts. The worst path at the slow corner runs inside the store from its fetch
+stream to its fetch slot (+345.9 ps), and synthesis takes about 40 minutes.
+
+### Layout
+
+`make pnr` lays out the six units alone at the layout build, each through a
+flat-port wrapper in `syn/pnr/` (`thy_coin_<unit>_flat`), with the engine's
+config, SDC and verdict (see the engine's layout section). The block's own
+ports (`s_axis`, `m_axis`, APB and `sync`) and the links between units are
+all timed at the clock edge. The whole block at the layout build has 65,285
+cells, past 40,000, and no legal build with four streams comes under that,
+because about 10,000 flip-flops (counters, group buffers, port buffers and
+the output and opener FIFOs) do not shrink with the stream count. Every run
+below was made on the RTL that main holds. Figures are worst slacks in
+picoseconds, with total negative slack 0 in every run that passes.
+
+| Unit | Cells, synthesis / layout | DRC | Routed nets | WC setup / hold | BC setup / hold | Flow time, peak memory | Result |
+|---|---|---|---|---|---|---|---|
+| `thy_coin_in` | 7,398 / 8,589 | 0 | 9,027 of 9,027 | +692.5 / +15.4 | +857.2 / +4.0 | 40 min, 3.4 GB | pass |
+| `thy_coin_store` | 5,142 / 6,254 | 0 | 6,467 of 6,467 | +911.4 / +32.2 | +1395.8 / +15.5 | 24 min | pass, with hold repaired to 25 ps after global routing and 2 `fakeregfile_128x64` |
+| `thy_coin_merge` | 5,916 / 6,287 | 0 | 6,663 of 6,663 | +194.4 / +22.1 | +631.0 / +3.2 | 29 min, 2.8 GB | pass |
+| `thy_coin_prompt` | 6,808 / 7,890 | 0 | 7,992 of 7,992 | +220.0 / +23.0 | +625.4 / +3.9 | 41 min, 3.1 GB | pass |
+| `thy_coin_delay` | 19,549 / 21,738 | 0 | 21,873 of 21,873 | +140.2 / +36.2 | +605.6 / +3.7 | 82 min, 7.1 GB | pass |
+| `thy_coin_ctrl` | 20,273 / 23,933 | 0 | 24,458 of 24,458 | +209.9 / +43.7 | +740.0 / +5.5 | 63 min, 7.6 GB | pass |
+
+The store's key and payload RAMs map to `fakeregfile_128x64` macros at this
+build. The delayed and prompt units compare two times for equality directly
+rather than through their 40-bit difference, which took the not-equal test
+off the end of the subtraction and lifted the delayed unit's worst WC setup
+path after synthesis from -114.3 to +175.0 ps.
 
 ### Known issues
 
@@ -455,9 +450,10 @@ configures a scanner, and `doc/hist_design.rst` the microarchitecture.
 Every unit of the histogrammer is in RTL at the top level and runs in the
 top-level tests at four builds, its 30 planted faults are judged, and no test
 has shown data corruption or a hang. The default build has been through
-synthesis, and every setup path meets 384 MHz at the slow corner. No release
-is declared: coverage, formal proofs, layout and the gate-level checks of this
-block have not been run yet (see the known issues).
+synthesis, and every setup path meets 384 MHz at the slow corner. `make pnr`
+lays it out unit by unit, and six of its eight unit runs pass. No release is declared:
+coverage, formal proofs and the gate-level checks of this block have not been
+run yet, and its layout does not pass (see the known issues).
 
 ### Builds
 
@@ -492,6 +488,36 @@ read and a write latency of 100 cycles and responses out of order across IDs.
 | Worst setup slack at 384 MHz, slow corner, after synthesis | 0 ps or more | +494.9 ps, TNS 0, from `m_axi_bid` to the registered lost write step of the control unit. The worst paths of the other units have +651.3 ps (table) to +878.7 ps (input). The fast corner has +956.8 ps. Before the control unit registered its written, saturated and lost steps, 44 endpoints failed, the worst at -124.0 ps from `m_axi_bid` to the outstanding counters | `make synth` (`synth-hist`) |
 | Worst hold slack, fast corner, after synthesis | | -48.6 ps (TNS -32,127.1 ps), the worst at the pins of the module table macros, timed with an ideal clock, and left to the hold repair of layout | `make synth` (`synth-hist`) |
 | Cells after synthesis, report total | | 242,498 with 32,851 flip-flops and 6 `fakeregfile_128x64` macros (the module table copies and the table's data RAM) | `make synth` (`synth-hist`) |
+| Unit layouts at 384 MHz, WC and BC corners | every run routed, 0 DRC, no negative slack | 6 of 8 unit runs pass. `thy_hist_geom` has no verdict and `thy_hist_lor` and `thy_hist_axi` do not pass (see the layout table) | `make pnr` |
+
+### Layout
+
+`make pnr` lays out the eight units alone, each through a flat-port wrapper
+in `syn/pnr/` (`thy_hist_<unit>_flat`), with the engine's config, SDC and
+verdict (see the engine's layout section). The block's own ports (the record
+stream, `m_axi`, APB, `frame` and `irq`) and the links between units are all
+timed at the clock edge. The table unit (`thy_hist_rmw`) has 68,626 cells
+after synthesis at the default build and runs at the wide build, and the
+bin unit (`thy_hist_lor`) runs at the small build. Figures are worst slacks
+in picoseconds, with total negative slack 0 in every run that passes.
+
+| Unit | Build | Cells, synthesis / layout | Macros | DRC | Routed nets | WC setup / hold | BC setup / hold | Flow time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `thy_hist_in` | default | 549 / 871 | none | 0 | 1,007 of 1,007 | +660.6 / +20.5 | +841.1 / +10.5 | 6 min, 1.5 GB | pass |
+| `thy_hist_geom` | default | 20,760 | 4 `fakeregfile_128x64` | | | | | | no verdict: its only run was stopped by the memory limit in detailed routing |
+| `thy_hist_lor` | small | 57,697 | none | | | | | | missed: after global routing WC setup -584.6 ps (TNS -3,493.4) at its held-record count output, which only the bound checkers read, and the run was stopped in detailed routing at 14.3 GB |
+| `thy_hist_addr` | default | 23,989 / 26,326 | none | 0 | 26,473 of 26,473 | +520.7 / +55.8 | +870.2 / +2.8 | 55 min, 9.1 GB | pass |
+| `thy_hist_rmw` | wide | 28,722 / 30,024 | none | 0 | 30,007 of 30,007 | +37.0 / +23.4 | +539.7 / +3.7 | 141 min | pass |
+| `thy_hist_clear` | default | 484 / 594 | none | 0 | 667 of 667 | +1442.3 / +27.9 | +1629.8 / +4.0 | 5 min, 1.4 GB | pass |
+| `thy_hist_axi` | default | 32,632 | none | | | | | | missed: clock-tree synthesis stops when hold repair reaches its buffer limit |
+| `thy_hist_ctrl` | default | 21,238 / 21,966 | none | 0 | 21,946 of 21,946 | +433.5 / +51.5 | +822.9 / +4.3 | 96 min | pass |
+
+The input unit is placed at 15 % utilization, because its 465 ports do not
+fit the edges of the core that 40 % gives its 549 cells. The wrappers bring
+every link field a unit drives or reads to a port, except the table unit's
+held-update counts, which only the bound checkers read and the block's
+synthesis removes, as the engine's wrappers leave out their monitor tap.
+`thy_hist_geom`, `thy_hist_lor` and `thy_hist_axi` were not run again after their last change, and `make pnr` fails on them.
 
 ### Protocol models
 
@@ -569,16 +595,17 @@ master with the clear engine, and its regression over four builds, which
 includes its target cases. Each runner closes on a line
 `NAME: N passed, N failed`, and `.ci/run` ends on their sum. `make lint` runs
 Verilator `-Wall` and slang on every shipped build of the three blocks with
-their bound checkers, and on the layout wrappers of `syn/pnr/` at the default
-and small builds, and `make elab` elaborates every build of the three blocks
+their bound checkers, and on the layout wrappers of `syn/pnr/` (the engine's
+at the default and small builds, the coincidence processor's at its layout
+build and the histogrammer's at the default, small and wide builds), and `make elab` elaborates every build of the three blocks
 in Yosys and checks for latches, combinational loops and undriven or multiply
 driven nets. `make coverage` and `make formal` measure line and branch
 coverage and run the SymbiYosys proofs for the engine and the coincidence
 processor, not yet for the histogrammer, and `make mutants` plays the planted
 faults of the three blocks. `make model` runs the histogrammer's Murphi models outside CI.
 CI runs `bash .ci/run`, which calls all six. `make synth`, `make pnr` and
-`make gls` run outside CI. `make synth` covers the three blocks
-(`synth-engine`, `synth-coin` and `synth-hist`), and `make pnr` and `make gls`
-cover the engine and the coincidence processor (`gls-engine` and `gls-coin`,
-and `pnr-coin_layout` beside the engine's unit runs). `make gls` needs the
-netlists that `make synth` writes.
+`make gls` run outside CI. `make synth` and `make pnr` cover the three blocks
+(`synth-engine`, `synth-coin` and `synth-hist`, and the unit runs of each
+block's layout table), and `make gls` covers the engine and the coincidence
+processor (`gls-engine` and `gls-coin`). `make gls` needs the netlists that
+`make synth` writes.
